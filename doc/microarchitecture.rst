@@ -1,0 +1,181 @@
+Microarchitecture
+=================
+
+This document describes how the seven units of Lomma-HJP work together inside
+``lhj_top``. What is seen at the ports is specified in the interface
+specification. Widths, structs and enums named here are declared in
+``lhj_pkg``.
+
+Clock, reset and RAMs
+---------------------
+
+The block has one clock. ``lhj_rst_sync`` synchronizes the release of
+``rst_ni``, and every unit receives the synchronized reset. Every control
+register is reset. RAM contents are not, so every RAM has valid, pending or
+non-empty bits in flops beside it.
+
+RAMs are used only through ``lhj_ram_1p`` and ``lhj_ram_1r1w``. Read data
+appears two cycles after the read request (one cycle in the array and one in
+the output register). A read in the same cycle as a write to the same row of a
+1R1W RAM returns the old contents, so a unit that needs the new value forwards
+it.
+
+Job sequencer
+-------------
+
+``lhj_ctrl`` holds the job configuration (``job_cfg_t``) in registers for the
+whole job and drives ``phase_o`` and a one-cycle ``phase_start_o`` in the first
+cycle of every phase. A unit starts the work of a phase on ``phase_start`` and
+reports its end with a one-cycle done pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Started work
+     - Ends when
+   * - ``PHASE_FETCH``
+     - ctrl reads the descriptor from the ring
+     - the descriptor is in the job registers
+   * - ``PHASE_VALIDATE``
+     - ctrl checks every field
+     - one cycle later, to ``PHASE_CLEAR`` or, for a bad field, to ``PHASE_POST``
+   * - ``PHASE_CLEAR``
+     - hist clears its counters, fill its fill state and flag bits
+     - both ``clear_done`` pulses have been seen
+   * - ``PHASE_HIST``
+     - rd reads the input, hist counts tuples
+     - hist pulses ``count_done`` after the beat with ``last`` is counted
+   * - ``PHASE_PREFIX``
+     - hist turns counts into start offsets and sends first slots to fill
+     - hist pulses ``prefix_done`` after the last slot handshake
+   * - ``PHASE_SCATTER``
+     - rd reads the input again, fill writes lines
+     - fill pulses ``scatter_done`` after the beat with ``last`` is written and every bank queue is empty
+   * - ``PHASE_DRAIN``
+     - fill emits partial lines in partition order
+     - fill pulses ``drain_done`` after its last line handshake with flush
+   * - ``PHASE_SETTLE``
+     - none
+     - flush reports ``lines_empty``, so every line has its address
+   * - ``PHASE_META``
+     - meta writes counts and end offsets
+     - meta pulses ``done`` after its last write has its response
+   * - ``PHASE_POST``
+     - ctrl writes the completion record
+     - one cycle later, to ``PHASE_IDLE``
+   * - ``PHASE_ABORT``
+     - every unit stops and empties itself
+     - every unit reports idle
+
+A job of zero tuples skips ``PHASE_HIST`` and ``PHASE_SCATTER``, because no beat
+with ``last`` would arrive. Every other phase runs as usual.
+
+Errors
+------
+
+``lhj_rd`` pulses ``error_o`` in the cycle it accepts an R beat whose response is
+not OKAY, and ``lhj_flush`` does the same for a B response. The top level ORs
+both pulses with ``abort_o`` of ctrl into ``abort_i`` of every unit, so a unit
+sees the abort in the cycle of the handshake. From then on:
+
+- rd asserts no new ARVALID, keeps an ARVALID that is already asserted until its
+  handshake, accepts every outstanding R beat and drops the data;
+- flush asserts no new AWVALID, keeps a presented AW until its handshake, sends
+  the W beats of every accepted AW, accepts every outstanding B response and
+  drops lines and metadata writes;
+- hash, hist, fill and meta drop their inputs, empty their queues and pipelines
+  and clear their valid, pending, held and non-empty bits.
+
+Each unit raises ``idle_o`` when it has nothing in flight. ctrl leaves
+``PHASE_ABORT`` when every unit is idle and posts the completion with the error
+code. A later error response of the same job does not change the code.
+
+Streams
+-------
+
+Every stream between units is valid/ready. The payload is stable while valid is
+asserted without ready.
+
+Tuple beats (``beat_t``, rd to hash). Beat k of a pass holds input bytes 32k to
+32k+31 of the job, in four 8-byte lanes. ``lane_valid`` is all ones except on the
+last beat, where it marks the lanes that hold tuple bytes. ``tuple_start`` marks
+the lanes where a tuple begins: every lane for 8-byte tuples, lanes 0 and 2 for
+16-byte tuples, lane 0 for 32-byte tuples and lane 0 of even beats for 64-byte
+tuples. ``last`` marks the final beat of the pass.
+
+Partitioned beats (``part_beat_t``, hash to hist or fill). The beat four cycles
+later with a partition per lane. A lane that does not start a tuple carries the
+partition of the tuple it belongs to. The top level sends the stream to hist in
+``PHASE_HIST`` and to fill otherwise.
+
+First slots (``slot_init_t``, hist to fill). One per partition, in partition
+order, in ``PHASE_PREFIX``. The slot is ``(start * tuple_size / 8) % 8`` where
+``start`` is the partition's start offset in tuples.
+
+Lines (``line_t``, fill to flush). A line of one partition with slots
+``first_slot`` to ``last_slot`` valid. The lines of one partition arrive in
+output order. In ``PHASE_DRAIN`` every partial line arrives after every full line
+of its partition.
+
+Line addresses (``addr_req_t`` and ``addr_rsp``, flush and hist). For each line,
+in line order, flush sends the partition and the number of tuples in the line,
+and hist answers in request order with the line's byte address,
+``out_addr + cursor * tuple_size`` rounded down to 64 bytes, and adds the tuples
+to the cursor.
+
+End offsets (meta and hist). Meta asks for partitions in order and hist answers
+in request order with the cursor, which is the end offset in tuples once every
+line has its address.
+
+Metadata writes (``meta_wr_t``, meta to flush). A 64-byte aligned line with a
+byte strobe. Flush writes it like a data line.
+
+Units
+-----
+
+``lhj_rd`` issues 16-beat INCR bursts of 32-byte beats. The first burst starts at
+the input address rounded down to 32 bytes and runs to the next 512-byte
+boundary. The first and last bursts are clipped to the beats that hold input
+bytes. Up to 16 bursts are outstanding, each owning one 16-beat slot of the
+reorder buffer and the ARID of that slot. An AR is issued only when its slot is
+free, so RREADY is high outside reset. Beats leave the reorder buffer in address
+order through a byte rotator that removes the start offset, and the slot is freed
+when its last beat leaves.
+
+``lhj_hash`` computes ``(f(key) >> shift) & (2^bits - 1)`` in four stages for
+both modes. The key is the first 4 or 8 bytes of the tuple. In radix mode
+``f(key)`` is the key, zero-extended. In hash mode it is the low 64 bits of
+``key * hash_const``, split into 16 x 16 partial products in stage 1, reduced in
+stages 2 and 3 and added in stage 4.
+
+``lhj_hist`` keeps 2^PARTITION_BITS_MAX 32-bit counters in eight 1R1W banks
+(partition p in bank ``p % 8``, row ``p / 8``). It counts tuple starts in
+``PHASE_HIST``, builds the exclusive prefix sum in place in ``PHASE_PREFIX``,
+one partition per cycle, and serves line addresses and end offsets from the same
+table afterwards.
+
+``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
+of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank ``p % 8`` and owns
+``rows >> max(0, bits - 3)`` consecutive rows, which it uses as a ring. Each bank
+is eight 64-bit one-port columns with a row address each. Lanes go into the queue
+of their bank. A bank reads the fill state of its head entry, writes the slots,
+writes the state back and, when a line completes, marks the buffer pending and
+queues a line-ready event. A buffer stays pending until its data has been read
+out for flush. An entry never writes a pending buffer. The eight line queues are
+read round-robin, and a line read wins the bank over a fill write.
+
+``lhj_flush`` copies each line into a staging buffer of eight lines, gets its
+address from hist, and issues an AW only when its data is staged. Full lines go
+out as 2-beat bursts. A partial line is a 1-beat burst when its bytes lie in one
+32-byte half and a 2-beat burst otherwise, with strobes for its valid slots. Up
+to 64 writes are in flight, each with its own AWID, and a slot is freed in the
+cycle its B response is accepted.
+
+``lhj_meta`` reads the end offsets in partition order and writes the counts
+array and then the end offsets array, 16 entries per 64-byte line, with strobes
+for the entries of a line that an array does not fill. It pulses ``done_o``
+when its writes are accepted and flush reports that no write is outstanding.
+
+``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
+the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.
