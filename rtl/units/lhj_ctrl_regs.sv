@@ -1,0 +1,317 @@
+// AXI4-Lite register file
+
+`include "lhj_assert.svh"
+
+module lhj_ctrl_regs
+  import lhj_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_CONTIGUOUS,
+    parameter int unsigned PARTITION_BITS_MAX = PART_BITS_LIMIT,
+    localparam int unsigned RING_COUNT_W = $clog2(RING_DEPTH + 1),
+    localparam int unsigned CPL_COUNT_W = $clog2(CPL_DEPTH + 1),
+    localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite write address
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+
+    // AXI4-Lite write data
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
+    input  logic [AXIL_STRB_W-1:0] s_axil_wstrb_i,
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+
+    // AXI4-Lite write response
+    output logic [1:0] s_axil_bresp_o,
+    output logic       s_axil_bvalid_o,
+    input  logic       s_axil_bready_i,
+
+    // AXI4-Lite read address
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+
+    // AXI4-Lite read data
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
+
+    // Engine state
+    input logic                    busy_i,
+    input logic [RING_COUNT_W-1:0] ring_count_i,
+    input logic [ CPL_COUNT_W-1:0] cpl_count_i,
+    input logic                    cpl_head_valid_i,
+    input cpl_t                    cpl_head_i,
+
+    // Event sources
+    input logic completion_event_i,
+    input logic error_event_i,
+    input logic overflow_event_i,
+
+    // Staging words and commands
+    output logic [DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_o,
+    output logic                                   submit_o,
+    output logic                                   cpl_pop_o,
+    output logic                                   irq_o
+);
+
+  // Register offsets
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUILD_INFO = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EVENTS = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_COUNT = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_COUNT = 12'h024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_BASE = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SUBMIT = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_LO = 12'h090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_HI = 12'h094;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_POP = 12'h098;
+
+  // Constant contents
+  localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4C48_4A50;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [AXIL_DATA_W-1:0] BUILD_INFO_VALUE = {
+    1'b0, 7'(CPL_DEPTH), 1'b0, 7'(RING_DEPTH), 4'b0, 4'(PARTITION_BITS_MAX), 7'b0, BUILD
+  };
+
+  // Events
+  localparam int unsigned EVENTS_W = 3;
+  localparam int unsigned EVENT_COMPLETION = 0;
+  localparam int unsigned EVENT_JOB_ERROR = 1;
+  localparam int unsigned EVENT_SUBMIT_OVERFLOW = 2;
+
+  // Word addressing
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned DESC_INDEX_W = $clog2(DESC_WORDS);
+  localparam int unsigned DESC_BLOCK_LSB = WORD_LSB + DESC_INDEX_W;
+
+  // Write channel
+  logic                                           aw_held_q;
+  logic [AXIL_ADDR_W-1:WORD_LSB]                  aw_word_q;
+  logic                                           w_held_q;
+  logic [       AXIL_DATA_W-1:0]                  w_data_q;
+  logic [       AXIL_STRB_W-1:0]                  w_strb_q;
+  logic                                           awready_q;
+  logic                                           wready_q;
+  logic                                           bvalid_q;
+  logic                                           aw_handshake;
+  logic                                           w_handshake;
+  logic                                           write_go;
+  logic                                           aw_held_d;
+  logic                                           w_held_d;
+  logic                                           bvalid_d;
+  logic [       AXIL_ADDR_W-1:0]                  write_addr;
+
+  // Read channel
+  logic                                           arready_q;
+  logic                                           read_go_q;
+  logic [AXIL_ADDR_W-1:WORD_LSB]                  ar_word_q;
+  logic                                           rvalid_q;
+  logic [       AXIL_DATA_W-1:0]                  rdata_q;
+  logic                                           ar_handshake;
+  logic                                           rvalid_d;
+  logic [       AXIL_ADDR_W-1:0]                  read_addr;
+  logic [       AXIL_DATA_W-1:0]                  read_data;
+
+  // Register state
+  logic [        DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
+  logic [          EVENTS_W-1:0]                  events_q;
+  logic [          EVENTS_W-1:0]                  events_d;
+  logic [          EVENTS_W-1:0]                  events_set;
+  logic [          EVENTS_W-1:0]                  events_clear;
+  logic [          EVENTS_W-1:0]                  irq_enable_q;
+  logic                                           unused_bits;
+  logic                                           irq_q;
+  logic                                           submit_q;
+  logic                                           pop_q;
+  logic                                           desc_write;
+  logic [      DESC_INDEX_W-1:0]                  desc_index;
+  logic                                           desc_read;
+  logic [      DESC_INDEX_W-1:0]                  desc_read_index;
+
+  // Registers sit on word addresses, and the head record has no reserved field to read.
+  assign unused_bits = ^{s_axil_awaddr_i[WORD_LSB-1:0], s_axil_araddr_i[WORD_LSB-1:0],
+                         cpl_head_i.reserved};
+
+  // Accept AW and W in any order and write once both are held
+  assign aw_handshake = awready_q && s_axil_awvalid_i;
+  assign w_handshake = wready_q && s_axil_wvalid_i;
+  assign write_go = aw_held_q && w_held_q;
+  assign aw_held_d = !write_go && (aw_held_q || aw_handshake);
+  assign w_held_d = !write_go && (w_held_q || w_handshake);
+  assign bvalid_d = write_go || (bvalid_q && !s_axil_bready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
+      bvalid_q  <= 1'b0;
+    end else begin
+      aw_held_q <= aw_held_d;
+      w_held_q  <= w_held_d;
+      awready_q <= !aw_held_d && !write_go && !bvalid_d;
+      wready_q  <= !w_held_d && !write_go && !bvalid_d;
+      bvalid_q  <= bvalid_d;
+    end
+  end
+
+  // Hold the address and data of the write in progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_word_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+    end else begin
+      if (aw_handshake) aw_word_q <= s_axil_awaddr_i[AXIL_ADDR_W-1:WORD_LSB];
+      if (w_handshake) begin
+        w_data_q <= s_axil_wdata_i;
+        w_strb_q <= s_axil_wstrb_i;
+      end
+    end
+  end
+
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o = wready_q;
+  assign s_axil_bvalid_o = bvalid_q;
+  assign s_axil_bresp_o = AXI_RESP_OKAY;
+
+  // Decode the write
+  assign write_addr = {aw_word_q, WORD_LSB'(0)};
+  assign desc_write = write_go &&
+      (write_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] == REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
+  assign desc_index = write_addr[WORD_LSB+:DESC_INDEX_W];
+
+  // Write staging words by byte
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+    end else if (desc_write) begin
+      for (int unsigned lane = 0; lane < AXIL_STRB_W; lane++) begin
+        if (w_strb_q[lane]) desc_q[desc_index][8*lane+:8] <= w_data_q[8*lane+:8];
+      end
+    end
+  end
+
+  // Write interrupt enables and commands
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= '0;
+      submit_q <= 1'b0;
+      pop_q <= 1'b0;
+    end else begin
+      if (write_go && write_addr == REG_IRQ_ENABLE && w_strb_q[0]) begin
+        irq_enable_q <= w_data_q[EVENTS_W-1:0];
+      end
+      submit_q <= write_go && (write_addr == REG_SUBMIT);
+      pop_q <= write_go && (write_addr == REG_CPL_POP);
+    end
+  end
+
+  // Collect events
+  always_comb begin
+    events_set = '0;
+    events_set[EVENT_COMPLETION] = completion_event_i;
+    events_set[EVENT_JOB_ERROR] = error_event_i;
+    events_set[EVENT_SUBMIT_OVERFLOW] = overflow_event_i;
+  end
+
+  // Clear events by writing one, and let a set in the same cycle win
+  assign events_clear = (write_go && write_addr == REG_EVENTS && w_strb_q[0]) ?
+      w_data_q[EVENTS_W-1:0] : '0;
+  assign events_d = (events_q & ~events_clear) | events_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      events_q <= events_d;
+      irq_q <= |(events_q & irq_enable_q);
+    end
+  end
+
+  assign desc_o = desc_q;
+  assign submit_o = submit_q;
+  assign cpl_pop_o = pop_q;
+  assign irq_o = irq_q;
+
+  // Accept a read and return its data two cycles later
+  assign ar_handshake = arready_q && s_axil_arvalid_i;
+  assign rvalid_d = read_go_q || (rvalid_q && !s_axil_rready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arready_q <= 1'b0;
+      read_go_q <= 1'b0;
+      ar_word_q <= '0;
+      rvalid_q  <= 1'b0;
+      rdata_q   <= '0;
+    end else begin
+      arready_q <= !ar_handshake && !read_go_q && !rvalid_d;
+      read_go_q <= ar_handshake;
+      if (ar_handshake) ar_word_q <= s_axil_araddr_i[AXIL_ADDR_W-1:WORD_LSB];
+      rvalid_q <= rvalid_d;
+      if (read_go_q) rdata_q <= read_data;
+    end
+  end
+
+  // Select the read data
+  assign read_addr = {ar_word_q, WORD_LSB'(0)};
+  assign desc_read = (read_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] ==
+                      REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
+  assign desc_read_index = read_addr[WORD_LSB+:DESC_INDEX_W];
+
+  always_comb begin
+    read_data = '0;
+    case (read_addr)
+      REG_ID: read_data = ID_VALUE;
+      REG_VERSION: read_data = VERSION_VALUE;
+      REG_BUILD_INFO: read_data = BUILD_INFO_VALUE;
+      REG_STATUS: read_data = AXIL_DATA_W'(busy_i);
+      REG_EVENTS: read_data = AXIL_DATA_W'(events_q);
+      REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_q);
+      REG_RING_COUNT: read_data = AXIL_DATA_W'(ring_count_i);
+      REG_CPL_COUNT: read_data = AXIL_DATA_W'(cpl_count_i);
+      REG_CPL_HEAD_LO: begin
+        if (cpl_head_valid_i) read_data = {8'b0, cpl_head_i.status, cpl_head_i.tag};
+      end
+      REG_CPL_HEAD_HI: begin
+        if (cpl_head_valid_i) read_data = cpl_head_i.count;
+      end
+      default: begin
+        if (desc_read) read_data = desc_q[desc_read_index];
+      end
+    endcase
+  end
+
+  assign s_axil_arready_o = arready_q;
+  assign s_axil_rvalid_o  = rvalid_q;
+  assign s_axil_rdata_o   = rdata_q;
+  assign s_axil_rresp_o   = AXI_RESP_OKAY;
+
+  // Handshakes
+  `LHJ_ASSERT_HANDSHAKE(BHold_A, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
+  `LHJ_ASSERT_HANDSHAKE(RHold_A, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
+  `LHJ_ASSERT(OneAddress_A, aw_handshake |-> !aw_held_q && !bvalid_q)
+  `LHJ_ASSERT(OneData_A, w_handshake |-> !w_held_q && !bvalid_q)
+  `LHJ_ASSERT(OneRead_A, ar_handshake |-> !read_go_q && !rvalid_q)
+  `LHJ_ASSERT(OneCommand_A, !(submit_q && pop_q))
+  `LHJ_ASSERT_KNOWN(AwKnown_A, s_axil_awvalid_i, s_axil_awaddr_i)
+  `LHJ_ASSERT_KNOWN(WKnown_A, s_axil_wvalid_i, {s_axil_wdata_i, s_axil_wstrb_i})
+  `LHJ_ASSERT_KNOWN(ArKnown_A, s_axil_arvalid_i, s_axil_araddr_i)
+
+  // Events
+  `LHJ_ASSERT(IrqFollowsEvents_A, irq_q == |($past(events_q) & $past(irq_enable_q)))
+  `LHJ_COVER(SetMeetsClear_C, |(events_set & events_clear))
+
+endmodule
