@@ -5,38 +5,538 @@
 module lhj_rd
   import lhj_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Job control
-    input  job_cfg_t             cfg_i,
-    input  phase_e               phase_i,
-    input  logic                 phase_start_i,
-    input  logic                 abort_i,
-    output logic                 error_o,
-    output logic                 idle_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the input address, length and tuple size are used here.
+    input  job_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  phase_e   phase_i,
+    input  logic     phase_start_i,
+    input  logic     abort_i,
+    output logic     error_o,
+    output logic     idle_o,
 
     // AXI4 read address
-    output logic [RD_ID_W-1:0]   m_axi_arid_o,
-    output logic [ADDR_W-1:0]    m_axi_araddr_o,
+    output logic [  RD_ID_W-1:0] m_axi_arid_o,
+    output logic [   ADDR_W-1:0] m_axi_araddr_o,
     output logic [AXI_LEN_W-1:0] m_axi_arlen_o,
-    output logic [2:0]           m_axi_arsize_o,
-    output logic [1:0]           m_axi_arburst_o,
+    output logic [          2:0] m_axi_arsize_o,
+    output logic [          1:0] m_axi_arburst_o,
     output logic                 m_axi_arvalid_o,
     input  logic                 m_axi_arready_i,
 
     // AXI4 read data
-    input  logic [RD_ID_W-1:0]   m_axi_rid_i,
-    input  logic [DATA_W-1:0]    m_axi_rdata_i,
-    input  logic [1:0]           m_axi_rresp_i,
-    input  logic                 m_axi_rlast_i,
-    input  logic                 m_axi_rvalid_i,
-    output logic                 m_axi_rready_o,
+    input  logic [RD_ID_W-1:0] m_axi_rid_i,
+    input  logic [ DATA_W-1:0] m_axi_rdata_i,
+    input  logic [        1:0] m_axi_rresp_i,
+    input  logic               m_axi_rlast_i,
+    input  logic               m_axi_rvalid_i,
+    output logic               m_axi_rready_o,
 
     // Tuple beats
-    output logic                 beat_valid_o,
-    input  logic                 beat_ready_i,
-    output beat_t                beat_o
+    output logic  beat_valid_o,
+    input  logic  beat_ready_i,
+    output beat_t beat_o
 );
+
+  localparam int unsigned OFFSET_W = $clog2(STRB_W);
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
+  localparam int unsigned ROB_SLOT_W = $clog2(RD_OUTSTANDING);
+  localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
+  localparam int unsigned TAKE_W = BEAT_INDEX_W + 1;
+  localparam int unsigned ROB_ROWS = RD_OUTSTANDING * RD_BURST_BEATS;
+  localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
+  localparam int unsigned LANE_COUNT_W = LEN_W + 3;
+  localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
+  localparam int unsigned COUNT_W = BYTES_W - OFFSET_W;
+
+  // A credit is held for four cycles from issue to pop, so five entries keep one
+  // beat per cycle.
+  localparam int unsigned OUT_DEPTH = 5;
+
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned INFLIGHT_W = 2;
+
+  typedef struct packed {
+    logic [LANES-1:0] lane_valid;
+    logic [LANES-1:0] tuple_start;
+    logic             last;
+  } beat_meta_t;
+
+  typedef struct packed {
+    logic       produce;
+    beat_meta_t meta;
+  } item_t;
+
+  // Pass control
+  logic pass_start;
+  logic stopping;
+  logic abort_q;
+  logic running_q;
+  logic setup_q;
+  logic [LANE_COUNT_W-1:0] lane_count_q;
+  logic [OFFSET_W-1:0] offset_q;
+  logic [1:0] tuple_log2_q;
+  logic [LANES-1:0] last_lanes_q;
+  logic [COUNT_W-1:0] read_beats;
+
+  // Address channel
+  logic [BEAT_ADDR_W-1:0] ar_beat_q;
+  logic [COUNT_W-1:0] ar_left_q;
+  logic [ROB_SLOT_W-1:0] ar_slot_q;
+  logic [TAKE_W-1:0] ar_room;
+  logic [TAKE_W-1:0] ar_take;
+  logic ar_fits;
+  logic ar_load;
+  logic arvalid_q;
+  logic [RD_ID_W-1:0] arid_q;
+  logic [ADDR_W-1:0] araddr_q;
+  logic [AXI_LEN_W-1:0] arlen_q;
+
+  // Slot state
+  logic [RD_OUTSTANDING-1:0] slot_busy_q;
+  logic [RD_OUTSTANDING-1:0] slot_pending_q;
+  logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_len_q;
+  logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
+  logic [ROB_ROWS-1:0] row_valid_q;
+
+  // Data channel
+  logic rready_q;
+  logic r_accept;
+  logic r_valid_q;
+  logic [ROB_SLOT_W-1:0] r_slot_q;
+  logic r_last_q;
+  logic [DATA_W-1:0] r_data_q;
+  logic rob_write;
+  logic [ROW_W-1:0] write_row;
+
+  // Drain
+  logic [COUNT_W-1:0] items_left_q;
+  logic [COUNT_W-1:0] reads_left_q;
+  logic [ROB_SLOT_W-1:0] drain_slot_q;
+  logic [BEAT_INDEX_W-1:0] drain_index_q;
+  logic [ROW_W-1:0] read_row;
+  logic first_item_q;
+  logic odd_beat_q;
+  logic needs_read;
+  logic issue;
+  logic read_issue;
+  logic slot_done;
+  item_t issue_item;
+  logic [LANES-1:0] start_lanes;
+  logic item1_valid_q;
+  logic item2_valid_q;
+  item_t item1_q;
+  item_t item2_q;
+  logic [DATA_W-1:0] rob_rdata;
+  logic [DATA_W-1:0] previous_q;
+
+  // Realigner and output
+  logic rotate_valid;
+  logic [DATA_W-1:0] rotate_data;
+  beat_meta_t rotate_meta;
+  beat_t out_beat;
+  logic out_push;
+  logic out_room;
+  logic out_pop;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W-1:0] credit_q;
+
+  assign pass_start = phase_start_i && (phase_i inside {PHASE_HIST, PHASE_SCATTER}) &&
+      (cfg_i.length != '0) && !abort_i;
+  assign stopping = abort_i || abort_q || error_o;
+
+  // Track the pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q   <= 1'b0;
+      running_q <= 1'b0;
+      setup_q   <= 1'b0;
+    end else if (pass_start) begin
+      abort_q   <= 1'b0;
+      running_q <= 1'b1;
+      setup_q   <= 1'b1;
+    end else if (stopping) begin
+      abort_q   <= 1'b1;
+      running_q <= 1'b0;
+      setup_q   <= 1'b0;
+    end else begin
+      setup_q <= 1'b0;
+      if (out_pop && beat_o.last) running_q <= 1'b0;
+    end
+  end
+
+  // Capture the job shape
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_count_q <= '0;
+      offset_q <= '0;
+      tuple_log2_q <= '0;
+    end else if (pass_start) begin
+      lane_count_q <= LANE_COUNT_W'(cfg_i.length) << tuple_log2_lanes(cfg_i.tuple_size);
+      offset_q <= cfg_i.in_addr[OFFSET_W-1:0];
+      tuple_log2_q <= tuple_log2_lanes(cfg_i.tuple_size);
+    end
+  end
+
+  // Mark the lanes of the last beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_lanes_q <= '0;
+    end else if (setup_q) begin
+      unique case (lane_count_q[1:0])
+        2'd1: last_lanes_q <= 4'b0001;
+        2'd2: last_lanes_q <= 4'b0011;
+        2'd3: last_lanes_q <= 4'b0111;
+        default: last_lanes_q <= 4'b1111;
+      endcase
+    end
+  end
+
+  // Count the memory beats that hold input bytes
+  assign read_beats = COUNT_W'(({lane_count_q, 3'b000} + BYTES_W'(offset_q) + BYTES_W'(STRB_W - 1)) >>
+                               OFFSET_W);
+
+  // Size the next burst
+  assign ar_room = TAKE_W'(RD_BURST_BEATS) - TAKE_W'(ar_beat_q[BEAT_INDEX_W-1:0]);
+  assign ar_fits = (ar_left_q[COUNT_W-1:TAKE_W] == '0) && (ar_left_q[TAKE_W-1:0] <= ar_room);
+  assign ar_take = ar_fits ? ar_left_q[TAKE_W-1:0] : ar_room;
+  assign ar_load = (ar_left_q != '0) && !stopping && !slot_busy_q[ar_slot_q] &&
+      (!arvalid_q || m_axi_arready_i);
+
+  // Walk the bursts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_beat_q <= '0;
+      ar_left_q <= '0;
+      ar_slot_q <= '0;
+    end else if (pass_start) begin
+      ar_beat_q <= cfg_i.in_addr[ADDR_W-1:OFFSET_W];
+      ar_left_q <= '0;
+      ar_slot_q <= '0;
+    end else if (stopping) begin
+      ar_left_q <= '0;
+    end else if (setup_q) begin
+      ar_left_q <= read_beats;
+    end else if (ar_load) begin
+      ar_beat_q <= {ar_beat_q[BEAT_ADDR_W-1:BEAT_INDEX_W] + 1'b1, BEAT_INDEX_W'(0)};
+      ar_left_q <= ar_left_q - COUNT_W'(ar_take);
+      ar_slot_q <= ar_slot_q + 1'b1;
+    end
+  end
+
+  // Present the address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+      arid_q <= '0;
+      araddr_q <= '0;
+      arlen_q <= '0;
+    end else if (ar_load) begin
+      arvalid_q <= 1'b1;
+      arid_q <= RD_ID_W'(ar_slot_q);
+      araddr_q <= {ar_beat_q, OFFSET_W'(0)};
+      arlen_q <= AXI_LEN_W'(ar_take - 1'b1);
+    end else if (m_axi_arready_i) begin
+      arvalid_q <= 1'b0;
+    end
+  end
+
+  assign m_axi_arvalid_o = arvalid_q;
+  assign m_axi_arid_o = arid_q;
+  assign m_axi_araddr_o = araddr_q;
+  assign m_axi_arlen_o = arlen_q;
+  assign m_axi_arsize_o = AXI_SIZE_32B;
+  assign m_axi_arburst_o = AXI_BURST_INCR;
+
+  // Hold ready high out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+  assign r_accept = m_axi_rvalid_i && rready_q;
+  assign error_o = r_accept && (m_axi_rresp_i != AXI_RESP_OKAY);
+
+  // Register the data beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_slot_q  <= '0;
+      r_last_q  <= 1'b0;
+    end else begin
+      r_valid_q <= r_accept;
+      if (r_accept) begin
+        r_slot_q <= ROB_SLOT_W'(m_axi_rid_i);
+        r_last_q <= m_axi_rlast_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_accept) r_data_q <= m_axi_rdata_i;
+  end
+
+  // Beats that arrive after an abort are counted and dropped.
+  assign write_row = {r_slot_q, slot_arrived_q[r_slot_q]};
+  assign rob_write = r_valid_q && !stopping;
+
+  // Update slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      slot_pending_q <= '0;
+      slot_len_q <= '0;
+      slot_arrived_q <= '0;
+    end else begin
+      if (pass_start) begin
+        slot_busy_q <= '0;
+        slot_arrived_q <= '0;
+      end else begin
+        if (slot_done) slot_busy_q[drain_slot_q] <= 1'b0;
+        if (ar_load) slot_busy_q[ar_slot_q] <= 1'b1;
+        if (r_valid_q) begin
+          slot_arrived_q[r_slot_q] <= r_last_q ? '0 : slot_arrived_q[r_slot_q] + 1'b1;
+        end
+      end
+
+      if (ar_load) begin
+        slot_pending_q[ar_slot_q] <= 1'b1;
+        slot_len_q[ar_slot_q] <= BEAT_INDEX_W'(ar_take - 1'b1);
+      end
+      if (r_valid_q && r_last_q) slot_pending_q[r_slot_q] <= 1'b0;
+    end
+  end
+
+  // A row is read no earlier than the cycle after its write, because its valid
+  // bit rises with the write, so the read-first collision of the RAM never shows.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+    end else if (pass_start || stopping) begin
+      row_valid_q <= '0;
+    end else begin
+      if (read_issue) row_valid_q[read_row] <= 1'b0;
+      if (rob_write) row_valid_q[write_row] <= 1'b1;
+    end
+  end
+
+  // Reorder buffer
+  lhj_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(ROB_ROWS)
+  ) u_rob (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .read_i (read_issue),
+      .raddr_i(read_row),
+      .rdata_o(rob_rdata),
+      .write_i(rob_write),
+      .waddr_i(write_row),
+      .wmask_i(1'b1),
+      .wdata_i(r_data_q)
+  );
+
+  // A pass drains one item more than it has output beats. Item j reads memory
+  // beat j (while beats remain) and emits output beat j-1 from beats j-1 and j,
+  // so the rotator never has to emit two beats for one read.
+  assign read_row = {drain_slot_q, drain_index_q};
+  assign needs_read = (reads_left_q != '0);
+  assign issue = (items_left_q != '0) && !stopping &&
+      (!needs_read || row_valid_q[read_row]) && (first_item_q || (credit_q != '0));
+  assign read_issue = issue && needs_read;
+  assign slot_done = read_issue && (drain_index_q == slot_len_q[drain_slot_q]);
+
+  // Mark tuple starts
+  always_comb begin
+    unique case (tuple_log2_q)
+      2'd0: start_lanes = 4'b1111;
+      2'd1: start_lanes = 4'b0101;
+      2'd2: start_lanes = 4'b0001;
+      default: start_lanes = {3'b000, !odd_beat_q};
+    endcase
+  end
+
+  // Describe the item
+  always_comb begin
+    issue_item.produce = !first_item_q;
+    issue_item.meta.last = (items_left_q == COUNT_W'(1));
+    issue_item.meta.lane_valid = issue_item.meta.last ? last_lanes_q : '1;
+    issue_item.meta.tuple_start = start_lanes & issue_item.meta.lane_valid;
+  end
+
+  // Advance the drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      items_left_q <= '0;
+      reads_left_q <= '0;
+      drain_slot_q <= '0;
+      drain_index_q <= '0;
+      first_item_q <= 1'b0;
+      odd_beat_q <= 1'b0;
+    end else if (pass_start) begin
+      items_left_q <= '0;
+      reads_left_q <= '0;
+      drain_slot_q <= '0;
+      drain_index_q <= '0;
+      first_item_q <= 1'b1;
+      odd_beat_q <= 1'b0;
+    end else if (stopping) begin
+      items_left_q <= '0;
+      reads_left_q <= '0;
+    end else if (setup_q) begin
+      items_left_q <= COUNT_W'((lane_count_q + LANE_COUNT_W'(2 * LANES - 1)) >> $clog2(LANES));
+      reads_left_q <= read_beats;
+    end else if (issue) begin
+      items_left_q <= items_left_q - 1'b1;
+      first_item_q <= 1'b0;
+      if (!first_item_q) odd_beat_q <= !odd_beat_q;
+      if (read_issue) begin
+        reads_left_q <= reads_left_q - 1'b1;
+        if (slot_done) begin
+          drain_slot_q  <= drain_slot_q + 1'b1;
+          drain_index_q <= '0;
+        end else begin
+          drain_index_q <= drain_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow the RAM latency
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item1_valid_q <= 1'b0;
+      item2_valid_q <= 1'b0;
+    end else begin
+      item1_valid_q <= issue;
+      item2_valid_q <= item1_valid_q && !stopping;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) item1_q <= issue_item;
+    if (item1_valid_q) item2_q <= item1_q;
+    if (item2_valid_q) previous_q <= rob_rdata;
+  end
+
+  // Realign
+  lhj_rd_rotate #(
+      .meta_t(beat_meta_t)
+  ) u_rotate (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (stopping),
+      .in_valid_i (item2_valid_q && item2_q.produce && !stopping),
+      .in_low_i   (previous_q),
+      .in_high_i  (rob_rdata),
+      .offset_i   (offset_q),
+      .in_meta_i  (item2_q.meta),
+      .out_valid_o(rotate_valid),
+      .out_data_o (rotate_data),
+      .out_meta_o (rotate_meta)
+  );
+
+  always_comb begin
+    out_beat.data = rotate_data;
+    out_beat.lane_valid = rotate_meta.lane_valid;
+    out_beat.tuple_start = rotate_meta.tuple_start;
+    out_beat.last = rotate_meta.last;
+  end
+
+  assign out_push = rotate_valid && !stopping;
+  assign out_pop  = beat_valid_o && beat_ready_i;
+
+  // Output FIFO
+  lhj_fifo #(
+      .data_t(beat_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (stopping),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room),
+      .in_data_i  (out_beat),
+      .out_valid_o(beat_valid_o),
+      .out_ready_i(beat_ready_i),
+      .out_data_o (beat_o),
+      .count_o    (out_count)
+  );
+
+  // Claim a FIFO entry for every item that will produce a beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= OUT_COUNT_W'(OUT_DEPTH);
+    end else if (stopping) begin
+      credit_q <= OUT_COUNT_W'(OUT_DEPTH);
+    end else begin
+      credit_q <= credit_q - OUT_COUNT_W'(issue && !first_item_q) + OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  assign idle_o = !running_q && !arvalid_q && (slot_pending_q == '0) && !r_valid_q &&
+      !item1_valid_q && !item2_valid_q && !rotate_valid && !beat_valid_o;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [INFLIGHT_W-1:0] inflight;
+  logic [63:0] input_first_beat;
+  logic [63:0] input_last_beat;
+  logic [63:0] burst_first_beat;
+  logic [63:0] burst_last_beat;
+  logic [31:0] burst_end_index;
+  logic [31:0] credit_sum;
+  logic beat_stall;
+  logic [ROB_ROWS-1:0] busy_rows;
+
+  always_comb begin
+    for (int unsigned row = 0; row < ROB_ROWS; row++) begin
+      busy_rows[row] = slot_busy_q[row/RD_BURST_BEATS];
+    end
+  end
+
+  assign inflight = INFLIGHT_W'(item1_valid_q && item1_q.produce) +
+      INFLIGHT_W'(item2_valid_q && item2_q.produce) + INFLIGHT_W'(rotate_valid);
+  assign credit_sum = 32'(credit_q) + 32'(out_count) + 32'(inflight);
+  assign input_first_beat = 64'(cfg_i.in_addr) >> OFFSET_W;
+  assign input_last_beat = (64'(cfg_i.in_addr) + (64'(cfg_i.length) << (3 + cfg_i.tuple_size[1:0])) -
+                            64'd1) >> OFFSET_W;
+  assign burst_first_beat = 64'(m_axi_araddr_o) >> OFFSET_W;
+  assign burst_last_beat = burst_first_beat + 64'(m_axi_arlen_o);
+  assign burst_end_index = 32'(m_axi_araddr_o[OFFSET_W+:BEAT_INDEX_W]) + 32'(m_axi_arlen_o);
+  assign beat_stall = beat_valid_o && !beat_ready_i && !stopping;
+`endif
+
+  `LHJ_ASSERT_HANDSHAKE(ArStable_A, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
+  `LHJ_ASSERT(ArIdStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arid_o))
+  `LHJ_ASSERT(ArLenStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arlen_o))
+  `LHJ_ASSERT(ArAfterFirstBeat_A, m_axi_arvalid_o |-> burst_first_beat >= input_first_beat)
+  `LHJ_ASSERT(ArBeforeLastBeat_A, m_axi_arvalid_o |-> burst_last_beat <= input_last_beat)
+  `LHJ_ASSERT(ArInsideBlock_A, m_axi_arvalid_o |-> burst_end_index < RD_BURST_BEATS)
+  `LHJ_ASSERT(ArSlotBusy_A, m_axi_arvalid_o |-> slot_busy_q[m_axi_arid_o])
+  `LHJ_ASSERT(ArSlotPending_A, m_axi_arvalid_o |-> slot_pending_q[m_axi_arid_o])
+  `LHJ_ASSERT(RreadyOutOfReset_A, $past(rst_ni) |-> m_axi_rready_o)
+  `LHJ_ASSERT(RForPendingSlot_A, m_axi_rvalid_i |-> slot_pending_q[m_axi_rid_i])
+  `LHJ_ASSERT(RLastAtSlotEnd_A,
+              r_valid_q |-> r_last_q == (write_row[BEAT_INDEX_W-1:0] == slot_len_q[r_slot_q]))
+  `LHJ_ASSERT(WriteBusySlot_A, rob_write |-> slot_busy_q[r_slot_q])
+  `LHJ_ASSERT(WriteFreeRow_A, rob_write |-> !row_valid_q[write_row])
+  `LHJ_ASSERT(RowsInBusySlots_A, (row_valid_q & ~busy_rows) == '0)
+  `LHJ_ASSERT(ReadBusySlot_A, read_issue |-> slot_busy_q[drain_slot_q])
+  `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
+  `LHJ_ASSERT(NoPushWhenFull_A, out_push |-> out_room)
+  `LHJ_ASSERT(StartWhenIdle_A, pass_start |-> idle_o)
+  `LHJ_ASSERT(BeatStable_A, beat_stall |=> beat_valid_o && $stable(beat_o))
+  `LHJ_ASSERT_KNOWN(RValidKnown_A, 1'b1, m_axi_rvalid_i)
+  `LHJ_ASSERT_KNOWN(RIdKnown_A, m_axi_rvalid_i, m_axi_rid_i)
+  `LHJ_ASSERT_KNOWN(BeatLastKnown_A, beat_valid_o, beat_o.last)
 
 endmodule
