@@ -1,0 +1,117 @@
+// Lomma-HJP reference model
+
+#ifndef LHJ_MODEL_H
+#define LHJ_MODEL_H
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+namespace lhj {
+
+constexpr uint64_t kAddressLimit = uint64_t(1) << 48;
+constexpr uint64_t kAddressMask = kAddressLimit - 1;
+
+// Status codes
+constexpr uint8_t kStatusOk = 0x00;
+constexpr uint8_t kStatusBadBits = 0x01;
+constexpr uint8_t kStatusBadTuple = 0x02;
+constexpr uint8_t kStatusBadPage = 0x03;
+constexpr uint8_t kStatusBadOutAddr = 0x04;
+constexpr uint8_t kStatusBadMetaAddr = 0x05;
+constexpr uint8_t kStatusBadHash = 0x06;
+constexpr uint8_t kStatusBadRange = 0x07;
+constexpr uint8_t kStatusReadError = 0x10;
+constexpr uint8_t kStatusWriteError = 0x11;
+
+struct Job {
+  uint64_t in_addr = 0, out_addr = 0, meta_addr = 0;
+  uint32_t length = 0;
+  unsigned tuple_code = 0;
+  bool key64 = true;
+  bool hash_mode = false;
+  unsigned bits = 1;
+  unsigned shift = 0;
+  uint64_t hash_const = 1;
+  unsigned page_code = 0;
+  uint16_t tag = 0;
+  bool irq = false;
+
+  unsigned tuple_bytes() const;
+  std::array<uint32_t, 16> descriptor() const;
+
+  // Decode descriptor words, keeping only the bits the block sees
+  static Job from_descriptor(const std::array<uint32_t, 16>& words);
+
+  unsigned partitions() const { return 1u << bits; }
+  unsigned key_bytes() const { return key64 ? 8 : 4; }
+  uint64_t in_bytes() const { return uint64_t(length) * tuple_bytes(); }
+  uint64_t meta_array_stride() const;  // max(64, 4 * 2^bits)
+  uint64_t meta_bytes() const { return 2 * meta_array_stride(); }
+};
+
+class SparseMemory {
+ public:
+  static constexpr uint64_t kPageBytes = 4096;
+
+  uint8_t read(uint64_t addr) const;
+  void write(uint64_t addr, uint8_t value);
+  void write_block(uint64_t addr, const uint8_t* data, size_t size);
+  bool written(uint64_t addr) const;
+  static uint8_t background(uint64_t addr);
+
+  void read_block(uint64_t addr, uint8_t* data, size_t size) const;
+  void clear() { pages_.clear(); }
+
+ private:
+  struct Page {
+    std::array<uint8_t, kPageBytes> data;
+    std::array<uint64_t, kPageBytes / 64> written;
+  };
+
+  Page& page_for_write(uint64_t page_number);
+
+  std::unordered_map<uint64_t, std::unique_ptr<Page>> pages_;
+};
+
+struct Expected {
+  uint8_t status = 0;
+  uint32_t count = 0;
+  std::map<uint64_t, uint8_t> bytes;
+  std::vector<uint32_t> counts, ends;
+  std::vector<uint32_t> partition_of_tuple;
+
+  // Output array as written at out_addr, and metadata at meta_addr with the
+  // bytes the block leaves alone set to zero (meta_written tells them apart)
+  std::vector<uint8_t> output;
+  std::vector<uint8_t> meta;
+  std::vector<uint8_t> meta_written;
+};
+
+struct ModelOptions {
+  // Leave Expected::bytes empty for large jobs that are checked through
+  // output and meta instead, because the map costs about 80 bytes a byte
+  bool fill_byte_map = true;
+};
+
+uint8_t validate(const Job& job, unsigned partition_bits_max);
+unsigned partition_of(const Job& job, uint64_t key);
+uint64_t key_of(const Job& job, const SparseMemory& mem, uint32_t tuple_index);
+Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max);
+Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max,
+                   const ModelOptions& options);
+
+// True when two of the input, output and metadata ranges share a byte, in
+// which case the spec leaves the output and metadata contents undefined
+bool ranges_overlap(const Job& job);
+
+// Look up the value a job must leave at addr, from output and meta
+bool expected_byte(const Job& job, const Expected& expected, uint64_t addr, uint8_t* value);
+
+}  // namespace lhj
+
+#endif
