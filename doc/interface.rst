@@ -1,0 +1,401 @@
+Interface specification
+=======================
+
+Lomma-HJP partitions a table of fixed-size tuples in memory into 2 to 4,096
+partitions. You submit a job as a 64-byte descriptor through the AXI4-Lite
+registers. The block reads the input through its AXI4 read manager, computes a
+partition number for every tuple, and writes each partition as one dense array
+through its AXI4 write manager. It then writes a count and an end offset per
+partition and places a completion record in the completion queue.
+
+This document describes the contiguous build (``BUILD = BUILD_CONTIGUOUS``),
+which reads the input twice: once to count the tuples of each partition and
+once to scatter them to their final offsets.
+
+Ports and parameters
+--------------------
+
+The block has one clock and one asynchronous active-low reset. AXI signals
+follow the AXI4 names with the prefixes in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or parameter
+     - Width
+     - Description
+   * - ``clk_i``
+     - 1
+     - clock, 400 MHz nominal
+   * - ``rst_ni``
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axil_*``
+     - 12-bit address, 32-bit data
+     - AXI4-Lite subordinate for registers (AW, W, B, AR and R channels, with AxPROT)
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 48-bit address, 256-bit data, 4-bit ID
+     - AXI4 read manager (ARID, ARADDR, ARLEN, ARSIZE, ARBURST, RID, RDATA, RRESP, RLAST)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 48-bit address, 256-bit data, 6-bit ID
+     - AXI4 write manager (AWID, AWADDR, AWLEN, AWSIZE, AWBURST, WDATA, WSTRB, WLAST, BID, BRESP)
+   * - ``irq_o``
+     - 1
+     - level interrupt, active high
+   * - ``BUILD``
+     - ``build_e``
+     - ``BUILD_CONTIGUOUS`` (default)
+   * - ``PARTITION_BITS_MAX``
+     - 4 to 12
+     - largest partition bits a job may use, 12 by default
+
+The AXI4 managers use only INCR bursts of 32-byte beats (AxSIZE = 5). Cache,
+protection, QoS, lock and region signals are not provided, so the AXI4 defaults
+apply. Data is little-endian: byte ``i`` of a beat is ``xDATA[8i+7:8i]``.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned offsets. Byte strobes are
+honoured on read-write and write-one-to-clear registers. A write to ``SUBMIT``
+or ``CPL_POP`` acts whatever its data and strobes. Reads of unassigned offsets
+return zero, writes to read-only or unassigned offsets are ignored, and every
+response is OKAY. The AXI4-Lite subordinate accepts the AW and W channels of a
+write in any order and handles one write and one read at a time. AxPROT is
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C484A50
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``BUILD_INFO``
+     - RO
+     - [0] build (0 contiguous, 1 paged), [11:8] ``PARTITION_BITS_MAX``, [22:16] descriptor ring depth (64), [30:24] completion queue depth (64)
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - [0] busy: a job is being processed
+   * - 0x014
+     - ``EVENTS``
+     - W1C
+     - sticky event bits, listed below
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - one enable per ``EVENTS`` bit, reset 0
+   * - 0x020
+     - ``RING_COUNT``
+     - RO
+     - [6:0] descriptors waiting in the ring
+   * - 0x024
+     - ``CPL_COUNT``
+     - RO
+     - [6:0] completion records waiting
+   * - 0x040 to 0x07C
+     - ``DESC0`` to ``DESC15``
+     - RW
+     - descriptor staging words, reset 0
+   * - 0x080
+     - ``SUBMIT``
+     - WO
+     - copies the staging words into the ring
+   * - 0x090
+     - ``CPL_HEAD_LO``
+     - RO
+     - head record: [15:0] tag, [23:16] status, zero when the queue is empty
+   * - 0x094
+     - ``CPL_HEAD_HI``
+     - RO
+     - head record: tuple count, zero when the queue is empty
+   * - 0x098
+     - ``CPL_POP``
+     - WO
+     - removes the head record, no effect when the queue is empty
+
+The ``EVENTS`` bits are set by the block and cleared by writing one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - a completion was posted, whatever its status, for a job whose descriptor asks for an interrupt
+   * - 1
+     - a completion with a status other than OK was posted
+   * - 2
+     - a submit was dropped because the descriptor ring was full
+
+``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so it follows a
+change of either register one cycle later. When the block sets an event bit in
+the same cycle as software clears it, the bit stays set.
+
+Descriptor
+----------
+
+A descriptor is 16 words, written to ``DESC0`` to ``DESC15``. Bits not listed are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - input address, bits 31:0 (any byte address)
+   * - 1
+     - [15:0]
+     - input address, bits 47:32
+   * - 2
+     - [31:0]
+     - output address, bits 31:0 (64-byte aligned)
+   * - 3
+     - [15:0]
+     - output address, bits 47:32
+   * - 4
+     - [31:0]
+     - metadata address, bits 31:0 (64-byte aligned)
+   * - 5
+     - [15:0]
+     - metadata address, bits 47:32
+   * - 6
+     - [31:0]
+     - length in tuples (zero is legal)
+   * - 7
+     - [2:0]
+     - tuple size: 0 for 8, 1 for 16, 2 for 32, 3 for 64 bytes
+   * - 7
+     - [4]
+     - key width: 0 for 32 bits, 1 for 64 bits
+   * - 7
+     - [5]
+     - mode: 0 for radix, 1 for hash
+   * - 7
+     - [11:8]
+     - partition bits, 1 to ``PARTITION_BITS_MAX``
+   * - 7
+     - [21:16]
+     - shift, 0 to 63
+   * - 7
+     - [26:24]
+     - page size, used by the paged build only
+   * - 7
+     - [31]
+     - interrupt on completion
+   * - 8
+     - [31:0]
+     - hash constant, bits 31:0
+   * - 9
+     - [31:0]
+     - hash constant, bits 63:32
+   * - 10
+     - [15:0]
+     - tag, returned in the completion record
+
+A write to ``SUBMIT`` copies the 16 staging words into the next free slot of the
+64-entry descriptor ring. The staging registers keep their values, so you can
+change one field and submit again. A submit into a full ring is dropped and
+sets ``EVENTS`` bit 2. Jobs run one at a time in submission order. A ring slot is
+freed when its job starts.
+
+Partition numbers
+-----------------
+
+The key of a tuple is its first 4 bytes (32-bit keys) or first 8 bytes (64-bit
+keys), little-endian, zero-extended to 64 bits. The partition of a tuple is
+
+``p = (f(key) >> shift) & (2^bits - 1)``
+
+where ``f(key)`` is the key in radix mode and the low 64 bits of
+``key * constant`` in hash mode. A shift that moves every key bit out gives
+partition 0.
+
+Validation
+----------
+
+Before a job touches memory, its fields are checked in the order of the table.
+The first failing check completes the job with its status code, and no memory
+access is made for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - partition bits are 0 or above ``PARTITION_BITS_MAX``
+     - 0x01 ``BAD_BITS``
+   * - tuple size code above 3
+     - 0x02 ``BAD_TUPLE``
+   * - output address not 64-byte aligned
+     - 0x04 ``BAD_OUT_ADDR``
+   * - metadata address not 64-byte aligned
+     - 0x05 ``BAD_META_ADDR``
+   * - hash mode with an even constant
+     - 0x06 ``BAD_HASH``
+   * - the input, output or metadata range ends above 2^48
+     - 0x07 ``BAD_RANGE``
+
+The input range is ``length * tuple_size`` bytes from the input address, the
+output range the same number of bytes from the output address, and the metadata
+range ``2 * max(64, 4 * 2^bits)`` bytes from the metadata address. A range that
+ends exactly at 2^48 is legal. Code 0x03 (``BAD_PAGE``) is reserved for the paged
+build, and the contiguous build ignores the page size field. An empty input or
+output range (zero length) never fails this check. The input, output and
+metadata ranges must not overlap. If they do, the contents of the output and
+metadata ranges are undefined, but the job still completes as if they did not,
+and no byte outside those ranges is written.
+
+Completion
+----------
+
+When a job ends, one record is placed in the 64-entry completion queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - tag
+     - the descriptor tag
+   * - status
+     - 0x00 ``OK``, a validation code, 0x10 ``READ_ERROR`` or 0x11 ``WRITE_ERROR``
+   * - tuple count
+     - the job length for ``OK``, zero otherwise
+
+A job starts only when the completion queue has room for its record, so a
+record is never lost. Records are in job order. You read the head record from
+``CPL_HEAD_LO`` and ``CPL_HEAD_HI`` and remove it by writing ``CPL_POP``. An
+``OK`` record is posted only after every write of the job has received its
+response.
+
+Reads
+-----
+
+Each pass reads the input range in increasing address order of requests. Reads
+are INCR bursts of 32-byte beats with ARLEN at most 15 and ARID 0 to 15. The
+first burst starts at the input address rounded down to 32 bytes. Every other
+burst starts on a 512-byte boundary. A burst never crosses a 512-byte boundary
+and never reads a 32-byte beat that holds no input byte, so the bytes read are
+exactly the 32-byte beats that overlap the input range. Each of those beats is
+read once per pass. At most 16 reads are outstanding, and no two outstanding
+reads share an ARID. RREADY is high whenever the block is out of reset, so read
+data is never stalled.
+
+A job of zero tuples reads nothing and writes only its metadata, in which every
+count and end offset is zero. Otherwise the contiguous build makes two
+passes over the input, and the second pass starts after every beat of the first
+has been received.
+
+Output layout
+-------------
+
+Let ``count[p]`` be the number of tuples of partition ``p`` and
+``start[p] = count[0] + ... + count[p-1]``. Partition ``p`` occupies tuples
+``start[p]`` to ``start[p] + count[p] - 1`` of the output array, so its first
+byte is at ``out_addr + start[p] * tuple_size``. Within a partition, tuples keep
+their input order, and each tuple is copied unchanged.
+
+The block writes every byte of the output range exactly once and writes no byte
+outside the output and metadata ranges.
+
+Metadata layout
+---------------
+
+Two arrays of ``2^bits`` 32-bit little-endian entries are written at the
+metadata address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Address of entry p
+     - Value
+   * - counts
+     - ``meta_addr + 4p``
+     - ``count[p]``
+   * - end offsets
+     - ``meta_addr + max(64, 4 * 2^bits) + 4p``
+     - ``start[p] + count[p]``
+
+Below 16 partitions each array does not fill its 64-byte line, and the bytes of
+the line beyond the array are not written.
+
+Writes
+------
+
+Writes are INCR bursts of 32-byte beats. A burst of two beats starts on a
+64-byte boundary and a burst of one beat on a 32-byte boundary, so no burst
+crosses a 64-byte line. Strobes are set for exactly the bytes being written. A
+line shared by the last tuples of one partition and the first tuples of the next
+is written by two bursts with disjoint strobes.
+
+Up to 64 writes are outstanding, each with a distinct AWID. W beats follow the
+order of their AW handshakes. Responses may return in any order, and the block
+accepts them in any order, because no two writes of one job touch the same byte.
+BREADY is high whenever the block is out of reset. The order of writes within a
+job is otherwise free, except that the AW of every metadata write follows the
+AW of every output write.
+
+Errors
+------
+
+A read response other than OKAY aborts the job with ``READ_ERROR``, and a write
+response other than OKAY with ``WRITE_ERROR``. From the cycle that accepts the
+error response, no ARVALID or AWVALID of that job is newly asserted. An ARVALID
+or AWVALID already asserted stays asserted until its handshake, and the W beats
+of every accepted AW are sent. Every outstanding R beat and B response is then
+accepted. The completion is posted after the last of them, with the code of the
+first error, and the next descriptor runs as if the aborted job had not been
+run. An aborted job writes no byte outside its output and metadata ranges, but
+which of those bytes it wrote, and their values, are not specified.
+
+Reset
+-----
+
+Asserting ``rst_ni`` resets every register, empties the descriptor ring and the
+completion queue and abandons the running job. The release of the reset is
+synchronized inside the block, and for the two cycles after ``rst_ni`` rises the
+block still behaves as in reset. While in reset, no port accepts a transfer
+(``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
+``m_axi_rready_o`` and ``m_axi_bready_o`` are low) and no valid output is
+asserted. Transactions outstanding at the reset are abandoned, so the memory
+system must be reset with the block. The first AXI4-Lite transfer may be
+presented in the first cycle after the reset is released and is accepted once
+the synchronization completes.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a submit in the cycle the engine takes a descriptor from a full ring
+     - the submit is dropped, because the ring is still full when the write is handled
+   * - ``CPL_POP`` in the cycle a completion is posted
+     - both take effect, and the count is unchanged when the queue was not empty
+   * - ``CPL_POP`` on an empty queue
+     - no effect
+   * - a W1C write to ``EVENTS`` in the cycle the block sets the same bit
+     - the bit stays set
+   * - an AXI4-Lite read and write in the same cycle
+     - both proceed, and the order is free, so a read of the register being written returns its old or its new value
+   * - write responses of one job in any order
+     - accepted in any order, because no two writes of a job overlap
+   * - a read error and a write error in the same cycle
+     - ``READ_ERROR`` is reported
