@@ -1,0 +1,89 @@
+# Lomma-HJP make targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-print-directory
+
+TOP := lhj_top
+FILELIST := rtl/lhj.f
+RTL_FILES := $(FILELIST) $(wildcard rtl/*/*.sv rtl/*/*.svh)
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+# Shipped builds
+# Verilator takes only literals for -G, so each build carries its encoding too.
+BUILDS := contiguous paged
+BUILD_NAME_contiguous := BUILD_CONTIGUOUS
+BUILD_VALUE_contiguous := 1'b0
+BUILD_NAME_paged := BUILD_PAGED
+BUILD_VALUE_paged := 1'b1
+
+include dv/dv.mk
+include tools/tools.mk
+
+# Test lists and binaries
+TEST_RUNNER := dv/scripts/run_tests.py
+VERILATOR_BINARY := build/verilator/lhj_tb
+SMOKE_FILTER := ^smoke$$
+FULL_BINARY := $(SIM_BINARY)
+SMOKE_BINARY := $(VERILATOR_BINARY)
+
+# Sum the runners' last lines, counting a run without one as a failure
+TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; failed[FILENAME] = $$3 } \
+  END { for (i = 1; i < ARGC; i++) { name = ARGV[i]; if (!(name in passed)) failed[name] = 1; \
+  total_passed += passed[name]; total_failed += failed[name] } \
+  printf "%d passed, %d failed\n", total_passed, total_failed; exit (total_failed > 0) }'
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
+SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
+
+.PHONY: help lint elab test format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint         Verilator and slang on each shipped build"
+	@echo "make elab         elaboration check of each shipped build by synthesis"
+	@echo "make test         testbench on the simulator and on Verilator"
+	@echo "make format       Verible formatting of rtl/ in place"
+	@echo "make check-tools  report any tool that is not installed"
+	@echo "make clean        remove build/"
+
+lint: $(addprefix lint-,$(BUILDS))
+
+# Check that the encoding matches the package before linting with it
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p build/lint
+	@echo "lint: $* build ($(BUILD_NAME_$*))"
+	@grep -Eq "$(BUILD_NAME_$*) *= *$(BUILD_VALUE_$*)" rtl/pkg/lhj_pkg.sv \
+	  || { echo "lint: $(BUILD_NAME_$*) is no longer $(BUILD_VALUE_$*) in lhj_pkg" >&2; exit 1; }
+	$(VERILATOR_LINT) "-GBUILD=$(BUILD_VALUE_$*)" 2>&1 | tee build/lint/$*.verilator.log
+	$(SLANG_LINT) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) 2>&1 | tee build/lint/$*.slang.log
+
+elab: $(addprefix elab-,$(BUILDS))
+
+# Run both lists, then print one combined line
+test:
+	@$(MAKE) $(FULL_BINARY) $(SMOKE_BINARY) || { echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p build/test
+	@status=0; \
+	echo "test: full list on $(FULL_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 | tee build/test/full.log || status=1; \
+	echo "test: smoke tests on $(SMOKE_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
+	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
+	  | tee build/test/smoke.log || status=1; \
+	$(TEST_SUMMARY) build/test/full.log build/test/smoke.log || status=1; \
+	exit $$status
+
+format:
+	verible-verilog-format --inplace $(sort $(shell find rtl -name '*.sv'))
+
+check-tools:
+	@for tool in verilator slang $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed (it does not come from Debian's packages)" >&2; exit 1; }; \
+	done
+	@echo "check-tools: verilator slang $(TOOL_COMMANDS) found"
+
+clean:
+	rm -rf build
