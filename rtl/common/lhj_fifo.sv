@@ -29,7 +29,20 @@ module lhj_fifo #(
 
   assign in_ready_o = (count_q != COUNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = storage_q[read_ptr_q];
+
+  // Select the head entry
+  // A depth that is not a power of two reads through a compare per entry, so
+  // no read index can pass the end of the storage.
+  if ((1 << PTR_W) == DEPTH) begin : gen_read_index
+    assign out_data_o = storage_q[read_ptr_q];
+  end else begin : gen_read_select
+    always_comb begin
+      out_data_o = storage_q[0];
+      for (int unsigned entry = 1; entry < DEPTH; entry++) begin
+        if (read_ptr_q == PTR_W'(entry)) out_data_o = storage_q[entry];
+      end
+    end
+  end
   assign count_o = count_q;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;

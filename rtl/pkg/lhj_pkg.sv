@@ -16,12 +16,9 @@ package lhj_pkg;
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // Read bursts
   localparam int unsigned RD_BURST_BEATS = 16;
-  localparam int unsigned RD_BURST_BYTES = RD_BURST_BEATS * STRB_W;
   localparam int unsigned RD_OUTSTANDING = 16;
 
   // Write credits
@@ -184,8 +181,11 @@ package lhj_pkg;
   } cpl_t;
 
   // Tuple size in bytes as a shift of 8
+  // The top bit of the size code is zero once a job has passed validation.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] tuple_log2_lanes(tuple_size_e size);
     return size[1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
