@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Top-level test runner"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_LIST = ROOT / "dv" / "tests" / "tests.txt"
+DEFAULT_TIMEOUT = 900
+
+
+class Entry:
+    def __init__(self, line_number, name, seed, args, known, timeout):
+        self.line_number = line_number
+        self.name = name
+        self.seed = seed
+        self.args = args
+        self.known = known
+        self.timeout = timeout
+
+    @property
+    def label(self):
+        extra = " " + " ".join(self.args) if self.args else ""
+        return f"{self.name} {self.seed}{extra}"
+
+
+def parse_list(path, default_timeout):
+    entries = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 2 or not re.fullmatch(r"\d+", words[1]):
+            raise ValueError(f"{path}:{number}: expected 'name seed [options]'")
+        known = False
+        timeout = default_timeout
+        args = []
+        for word in words[2:]:
+            if word == "known":
+                known = True
+            elif word.startswith("timeout="):
+                timeout = float(word.split("=", 1)[1])
+            else:
+                args.append(word)
+        entries.append(Entry(number, words[0], words[1], args, known, timeout))
+    return entries
+
+
+def run_entry(binary, entry, log_dir):
+    """Run one test and return (passed, reason, seconds)"""
+    command = [str(binary), "--test", entry.name, "--seed", entry.seed] + entry.args
+    log_path = log_dir / f"{entry.line_number:03d}_{entry.name}_{entry.seed}.log"
+    start = time.monotonic()
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=entry.timeout,
+                                    stdin=subprocess.DEVNULL)
+    except subprocess.TimeoutExpired:
+        return False, f"time limit of {entry.timeout:.0f} s", time.monotonic() - start, log_path
+    except OSError as error:
+        return False, f"could not run: {error}", time.monotonic() - start, log_path
+    seconds = time.monotonic() - start
+
+    lines = [line for line in log_path.read_text(errors="replace").splitlines() if line.strip()]
+    last = lines[-1] if lines else ""
+    if result.returncode == 0 and last.startswith("PASS "):
+        return True, "", seconds, log_path
+    failure = next((line for line in lines if line.startswith("FAIL ") or "%Error" in line), None)
+    if failure:
+        return False, failure, seconds, log_path
+    if result.returncode < 0:
+        return False, f"killed by signal {-result.returncode}, last line: {last}", seconds, log_path
+    if result.returncode != 0:
+        return False, f"exit code {result.returncode}, last line: {last}", seconds, log_path
+    return False, f"no PASS line, last line: {last}", seconds, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run top-level tests in parallel")
+    parser.add_argument("--binary", required=True, type=Path, help="testbench binary")
+    parser.add_argument("--list", type=Path, default=DEFAULT_LIST, help="test list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run at once")
+    parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT, help="seconds per test")
+    parser.add_argument("--log-dir", type=Path, default=ROOT / "build" / "test" / "logs", help="test logs")
+    parser.add_argument("--filter", default="", help="run only tests whose name matches this pattern")
+    options = parser.parse_args()
+
+    try:
+        entries = parse_list(options.list, options.timeout)
+    except (OSError, ValueError) as error:
+        print(f"run_tests: {error}", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return 1
+    if options.filter:
+        entries = [entry for entry in entries if re.search(options.filter, entry.name)]
+    if not entries:
+        print(f"run_tests: no tests in {options.list}", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return 1
+
+    # Count every test as failed without a binary
+    binary = options.binary.resolve()
+    if not binary.is_file() or not os.access(binary, os.X_OK):
+        for entry in entries:
+            print(f"FAIL  {entry.label}: binary {options.binary} not found")
+        print(f"0 passed, {len(entries)} failed")
+        return 1
+
+    options.log_dir.mkdir(parents=True, exist_ok=True)
+    print(f"running {len(entries)} tests from {options.list.name}, {options.jobs} at a time", flush=True)
+
+    passed = failed = known_failed = 0
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(run_entry, binary, entry, options.log_dir): entry for entry in entries}
+        for future in concurrent.futures.as_completed(futures):
+            entry = futures[future]
+            ok, reason, seconds, log_path = future.result()
+            with lock:
+                if ok and entry.known:
+                    passed += 1
+                    print(f"PASS  {entry.label} ({seconds:.1f} s), listed as a known issue", flush=True)
+                elif ok:
+                    passed += 1
+                    print(f"PASS  {entry.label} ({seconds:.1f} s)", flush=True)
+                elif entry.known:
+                    known_failed += 1
+                    print(f"KNOWN {entry.label} ({seconds:.1f} s): {reason}", flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL  {entry.label} ({seconds:.1f} s): {reason} [log {log_path}]", flush=True)
+
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

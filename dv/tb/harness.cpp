@@ -1,0 +1,231 @@
+// Top-level harness
+
+#include "harness.h"
+
+#include "Vlhj_top.h"
+#include "lhj_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+constexpr unsigned kLiteTimeout = 2000;
+
+Harness::Harness(int argc, char** argv, const std::string& test_name, uint64_t test_seed)
+    : test(test_name), seed(test_seed), rng(test_seed), hbm(memory, test_seed), context_(new VerilatedContext) {
+  context_->commandArgs(argc, argv);
+  top_.reset(new Vlhj_top(context_.get()));
+  top_->clk_i = 0;
+  apply_inputs(HbmDrive{});
+
+  // Drive a falling reset edge at time zero so that asynchronous resets act
+  // before the first clock edge, as they would at power-on.
+  top_->rst_ni = 1;
+  top_->eval();
+  top_->rst_ni = 0;
+  top_->eval();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::fail(const std::string& what) const {
+  throw TestFailure(format("%s at cycle %llu", what.c_str(), (unsigned long long)cycle_));
+}
+
+void Harness::set_deadline(uint64_t cycle, const std::string& what) {
+  deadline_ = cycle;
+  deadline_what_ = what;
+}
+
+void Harness::apply_inputs(const HbmDrive& d) {
+  top_->rst_ni = rst_n_;
+
+  top_->m_axi_arready_i = d.ar_ready;
+  top_->m_axi_rvalid_i = d.r_valid;
+  top_->m_axi_rid_i = d.r_id;
+  top_->m_axi_rresp_i = d.r_resp;
+  top_->m_axi_rlast_i = d.r_last;
+  for (unsigned word = 0; word < 8; ++word) top_->m_axi_rdata_i[word] = d.r_data[word];
+  top_->m_axi_awready_i = d.aw_ready;
+  top_->m_axi_wready_i = d.w_ready;
+  top_->m_axi_bvalid_i = d.b_valid;
+  top_->m_axi_bid_i = d.b_id;
+  top_->m_axi_bresp_i = d.b_resp;
+
+  top_->s_axil_awvalid_i = lite.aw_valid;
+  top_->s_axil_awaddr_i = lite.aw_addr;
+  top_->s_axil_awprot_i = 0;
+  top_->s_axil_wvalid_i = lite.w_valid;
+  top_->s_axil_wdata_i = lite.w_data;
+  top_->s_axil_wstrb_i = lite.w_strb;
+  top_->s_axil_bready_i = lite.b_ready;
+  top_->s_axil_arvalid_i = lite.ar_valid;
+  top_->s_axil_araddr_i = lite.ar_addr;
+  top_->s_axil_arprot_i = 0;
+  top_->s_axil_rready_i = lite.r_ready;
+}
+
+void Harness::read_outputs() {
+  PortSample& s = sample_;
+  s.rst_n = rst_n_;
+
+  s.ar_valid = top_->m_axi_arvalid_o;
+  s.ar_ready = top_->m_axi_arready_i;
+  s.ar_id = top_->m_axi_arid_o;
+  s.ar_addr = top_->m_axi_araddr_o;
+  s.ar_len = top_->m_axi_arlen_o;
+  s.ar_size = top_->m_axi_arsize_o;
+  s.ar_burst = top_->m_axi_arburst_o;
+
+  s.r_valid = top_->m_axi_rvalid_i;
+  s.r_ready = top_->m_axi_rready_o;
+  s.r_last = top_->m_axi_rlast_i;
+  s.r_id = top_->m_axi_rid_i;
+  s.r_resp = top_->m_axi_rresp_i;
+
+  s.aw_valid = top_->m_axi_awvalid_o;
+  s.aw_ready = top_->m_axi_awready_i;
+  s.aw_id = top_->m_axi_awid_o;
+  s.aw_addr = top_->m_axi_awaddr_o;
+  s.aw_len = top_->m_axi_awlen_o;
+  s.aw_size = top_->m_axi_awsize_o;
+  s.aw_burst = top_->m_axi_awburst_o;
+
+  s.w_valid = top_->m_axi_wvalid_o;
+  s.w_ready = top_->m_axi_wready_i;
+  s.w_last = top_->m_axi_wlast_o;
+  s.w_strb = top_->m_axi_wstrb_o;
+  for (unsigned word = 0; word < 8; ++word) s.w_data[word] = top_->m_axi_wdata_o[word];
+
+  s.b_valid = top_->m_axi_bvalid_i;
+  s.b_ready = top_->m_axi_bready_o;
+  s.b_id = top_->m_axi_bid_i;
+  s.b_resp = top_->m_axi_bresp_i;
+
+  s.lite_aw_valid = top_->s_axil_awvalid_i;
+  s.lite_aw_ready = top_->s_axil_awready_o;
+  s.lite_w_valid = top_->s_axil_wvalid_i;
+  s.lite_w_ready = top_->s_axil_wready_o;
+  s.lite_b_valid = top_->s_axil_bvalid_o;
+  s.lite_b_ready = top_->s_axil_bready_i;
+  s.lite_b_resp = top_->s_axil_bresp_o;
+  s.lite_ar_valid = top_->s_axil_arvalid_i;
+  s.lite_ar_ready = top_->s_axil_arready_o;
+  s.lite_r_valid = top_->s_axil_rvalid_o;
+  s.lite_r_ready = top_->s_axil_rready_i;
+  s.lite_r_resp = top_->s_axil_rresp_o;
+  s.lite_r_data = top_->s_axil_rdata_o;
+
+  s.irq = top_->irq_o;
+}
+
+void Harness::step(unsigned cycles) {
+  for (unsigned i = 0; i < cycles; ++i) {
+    // Settle inputs and sample before the edge
+    apply_inputs(hbm.drive(cycle_));
+    top_->clk_i = 0;
+    top_->eval();
+    read_outputs();
+    checker.observe(sample_, cycle_);
+    if (rst_n_) hbm.observe(sample_, cycle_);
+
+    // Rising edge, with simulation time equal to the cycle count
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+
+    if (deadline_ && cycle_ > deadline_)
+      fail(format("watchdog: %s did not finish by cycle %llu", deadline_what_.c_str(),
+                  (unsigned long long)deadline_));
+  }
+}
+
+void Harness::reset(unsigned cycles) {
+  lite = LiteDrive{};
+  rst_n_ = false;
+  hbm.reset();
+  step(cycles);
+  hbm.reset();
+  rst_n_ = true;
+}
+
+void Harness::write_reg(uint32_t addr, uint32_t data, uint8_t strb, bool immediate) {
+  // Present AW and W together, or one ahead of the other
+  unsigned aw_delay = 0, w_delay = 0;
+  if (lite_random && !immediate) {
+    const unsigned order = unsigned(rng.below(3));
+    if (order == 1) w_delay = 1 + unsigned(rng.below(3));
+    if (order == 2) aw_delay = 1 + unsigned(rng.below(3));
+  }
+  bool aw_done = false, w_done = false;
+  unsigned waited = 0;
+  while (!aw_done || !w_done) {
+    lite.aw_valid = !aw_done && aw_delay == 0;
+    lite.aw_addr = uint16_t(addr);
+    lite.w_valid = !w_done && w_delay == 0;
+    lite.w_data = data;
+    lite.w_strb = strb;
+    step();
+    if (lite.aw_valid && sample_.lite_aw_ready) aw_done = true;
+    if (lite.w_valid && sample_.lite_w_ready) w_done = true;
+    if (aw_delay) --aw_delay;
+    if (w_delay) --w_delay;
+    if (++waited > kLiteTimeout) fail(format("register write %s not accepted", hex(addr).c_str()));
+  }
+  lite.aw_valid = false;
+  lite.w_valid = false;
+
+  // Take the response
+  waited = 0;
+  while (true) {
+    lite.b_ready = !lite_random || rng.below(4) != 0;
+    step();
+    if (lite.b_ready && sample_.lite_b_valid) break;
+    if (++waited > kLiteTimeout) fail(format("no write response for register %s", hex(addr).c_str()));
+  }
+  lite.b_ready = false;
+  if (sample_.lite_b_resp != kRespOkay)
+    fail(format("register write %s response %u", hex(addr).c_str(), sample_.lite_b_resp));
+}
+
+uint32_t Harness::read_reg(uint32_t addr) {
+  unsigned waited = 0;
+  lite.ar_valid = true;
+  lite.ar_addr = uint16_t(addr);
+  while (true) {
+    step();
+    if (sample_.lite_ar_ready) break;
+    if (++waited > kLiteTimeout) fail(format("register read %s not accepted", hex(addr).c_str()));
+  }
+  lite.ar_valid = false;
+
+  waited = 0;
+  while (true) {
+    lite.r_ready = !lite_random || rng.below(4) != 0;
+    step();
+    if (lite.r_ready && sample_.lite_r_valid) break;
+    if (++waited > kLiteTimeout) fail(format("no read data for register %s", hex(addr).c_str()));
+  }
+  lite.r_ready = false;
+  if (sample_.lite_r_resp != kRespOkay)
+    fail(format("register read %s response %u", hex(addr).c_str(), sample_.lite_r_resp));
+  return sample_.lite_r_data;
+}
+
+void Harness::submit(const lhj::Job& job) { submit(job.descriptor()); }
+
+void Harness::submit(const std::array<uint32_t, 16>& words) {
+  for (unsigned word = 0; word < LHJ_DESC_WORDS; ++word) write_reg(LHJ_REG_DESC(word), words[word]);
+  write_reg(LHJ_REG_SUBMIT, 1);
+}
+
+unsigned Harness::completions_waiting() { return read_reg(LHJ_REG_CPL_COUNT) & 0x7F; }
+
+Completion Harness::pop_completion() {
+  const uint32_t low = read_reg(LHJ_REG_CPL_HEAD_LO);
+  const uint32_t high = read_reg(LHJ_REG_CPL_HEAD_HI);
+  write_reg(LHJ_REG_CPL_POP, 1);
+  return {uint16_t(LHJ_CPL_TAG(low)), uint8_t(LHJ_CPL_STATUS(low)), high};
+}
+
+}  // namespace tb

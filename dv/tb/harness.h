@@ -1,0 +1,75 @@
+// Top-level harness
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <string>
+
+#include "hbm_model.h"
+#include "lhj_model.h"
+#include "lhj_stim.h"
+#include "ports.h"
+#include "protocol_checker.h"
+#include "tb_common.h"
+
+class VerilatedContext;
+class Vlhj_top;
+
+namespace tb {
+
+struct Completion {
+  uint16_t tag;
+  uint8_t status;
+  uint32_t count;
+};
+
+class Harness {
+ public:
+  Harness(int argc, char** argv, const std::string& test, uint64_t seed);
+  ~Harness();
+
+  const std::string test;
+  const uint64_t seed;
+  lhj::Rng rng;
+  lhj::SparseMemory memory;
+  HbmModel hbm;
+  ProtocolChecker checker;
+  LiteDrive lite;
+  bool lite_random = true;
+
+  // Clock and reset
+  void step(unsigned cycles = 1);
+  void reset(unsigned cycles = 8);
+  uint64_t cycle() const { return cycle_; }
+  const PortSample& sample() const { return sample_; }
+
+  // Watchdog
+  void set_deadline(uint64_t cycle, const std::string& what);
+  void clear_deadline() { deadline_ = 0; }
+
+  // Register access
+  void write_reg(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool immediate = false);
+  uint32_t read_reg(uint32_t addr);
+  void submit(const lhj::Job& job);
+  void submit(const std::array<uint32_t, 16>& words);
+  unsigned completions_waiting();
+  Completion pop_completion();
+
+  [[noreturn]] void fail(const std::string& what) const;
+
+ private:
+  void apply_inputs(const HbmDrive& drive);
+  void read_outputs();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vlhj_top> top_;
+  PortSample sample_{};
+  bool rst_n_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t deadline_ = 0;
+  std::string deadline_what_;
+};
+
+}  // namespace tb

@@ -1,0 +1,59 @@
+// AXI protocol checker
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "hbm_model.h"
+#include "ports.h"
+#include "tb_common.h"
+
+namespace tb {
+
+class ProtocolChecker {
+ public:
+  // The cycle in which rst_ni rises counts as reset, and the two cycles after
+  // it still behave as reset, so ports are checked quiet for three cycles.
+  static constexpr unsigned kResetTail = 3;
+
+  void reset();
+  void observe(const PortSample& s, uint64_t cycle);
+
+  // Input ranges that reads may touch
+  std::vector<AddressRange> read_windows;
+
+  // Abort watch: no new ARVALID or AWVALID after an error response
+  bool watch_abort = false;
+  uint64_t first_error_cycle = 0;
+  bool error_seen = false;
+  bool read_error_first = false;
+
+  // Valid assertions counted while a rejected job is pending
+  uint64_t request_valid_cycles = 0;
+
+  unsigned reads_in_flight() const { return unsigned(read_ids_.size()); }
+  unsigned writes_in_flight() const { return unsigned(write_ids_.size()); }
+  size_t aw_without_data() const { return aw_lengths_.size(); }
+  size_t w_without_address() const { return w_lasts_.size(); }
+
+ private:
+  [[noreturn]] void fail(uint64_t cycle, const std::string& what) const;
+  void check_read_request(const PortSample& s, uint64_t cycle) const;
+  void match_write_data(uint64_t cycle);
+
+  bool in_reset_ = true;
+  unsigned since_release_ = 0;
+  PortSample previous_{};
+  bool have_previous_ = false;
+
+  std::vector<unsigned> read_ids_;
+  std::vector<unsigned> write_ids_;
+  std::deque<unsigned> aw_lengths_;
+  std::deque<bool> w_lasts_;
+  unsigned w_beat_ = 0;
+};
+
+}  // namespace tb
