@@ -14,7 +14,7 @@ PYTHON ?= python3
 
 # Shipped builds
 # Verilator takes only literals for -G, so each build carries its encoding too.
-BUILDS := contiguous paged
+BUILDS := contiguous
 BUILD_NAME_contiguous := BUILD_CONTIGUOUS
 BUILD_VALUE_contiguous := 1'b0
 BUILD_NAME_paged := BUILD_PAGED
