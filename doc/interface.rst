@@ -94,7 +94,7 @@ ignored.
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
-     - one enable per ``EVENTS`` bit, reset 0
+     - [2:0] one enable per ``EVENTS`` bit, reset 0, upper bits read zero
    * - 0x020
      - ``RING_COUNT``
      - RO
@@ -293,7 +293,8 @@ and never reads a 32-byte beat that holds no input byte, so the bytes read are
 exactly the 32-byte beats that overlap the input range. Each of those beats is
 read once per pass. At most 16 reads are outstanding, and no two outstanding
 reads share an ARID. RREADY is high whenever the block is out of reset, so read
-data is never stalled.
+data is never stalled. Beats of different ARIDs may be interleaved in any order,
+and beats of one ARID must return in order.
 
 A job of zero tuples reads nothing and writes only its metadata, in which every
 count and end offset is zero. Otherwise the contiguous build makes two
@@ -368,8 +369,9 @@ Reset
 
 Asserting ``rst_ni`` resets every register, empties the descriptor ring and the
 completion queue and abandons the running job. The release of the reset is
-synchronized inside the block, and for the two cycles after ``rst_ni`` rises the
-block still behaves as in reset. While in reset, no port accepts a transfer
+synchronized inside the block by two flip-flops, so the block leaves reset at
+the second rising clock edge after ``rst_ni`` rises and behaves as in reset
+until then. While in reset, no port accepts a transfer
 (``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are low) and no valid output is
 asserted. Transactions outstanding at the reset are abandoned, so the memory
