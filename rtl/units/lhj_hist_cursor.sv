@@ -1,0 +1,205 @@
+// Cursor lookups for line addresses and end offsets
+
+`include "lhj_assert.svh"
+
+module lhj_hist_cursor
+  import lhj_pkg::*;
+#(
+    parameter int unsigned AMOUNT_W  = 4,
+    parameter int unsigned RSP_DEPTH = 8
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   clear_i,
+    input logic                                   drop_i,
+    input logic                                   addr_enable_i,
+    input logic                                   meta_enable_i,
+    input logic        [ADDR_W-LINE_ADDR_LSB-1:0] out_line_i,
+    input tuple_size_e                            tuple_size_i,
+
+    // Line address requests
+    input  logic                   addr_req_valid_i,
+    output logic                   addr_req_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Heads are not held in the contiguous build, so the head flag is ignored.
+    input  addr_req_t              addr_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                   addr_rsp_valid_o,
+    input  logic                   addr_rsp_ready_i,
+    output logic      [ADDR_W-1:0] addr_rsp_o,
+
+    // End offset requests
+    input  logic              meta_req_valid_i,
+    output logic              meta_req_ready_o,
+    input  logic [PART_W-1:0] meta_req_part_i,
+    output logic              meta_rsp_valid_o,
+    input  logic              meta_rsp_ready_i,
+    output logic [ LEN_W-1:0] meta_rsp_offset_o,
+
+    // Counter banks
+    output logic                           rmw_valid_o,
+    output logic [  PART_W-1:0]            rmw_part_o,
+    output logic [AMOUNT_W-1:0]            rmw_amount_o,
+    output logic                           rmw_write_o,
+    input  logic [   BANKS-1:0][LEN_W-1:0] base_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned LINE_INDEX_W = ADDR_W - LINE_ADDR_LSB;
+  localparam int unsigned LOW_W = LINE_INDEX_W / 2;
+  localparam int unsigned HIGH_W = LINE_INDEX_W - LOW_W;
+
+  typedef struct packed {
+    logic                    meta;
+    logic [LINE_INDEX_W-1:0] value;
+  } response_t;
+
+  logic                          ready_q;
+  logic      [OUTSTANDING_W-1:0] outstanding_q;
+
+  // Lookup stages
+  logic                          s1_valid_q;
+  logic                          s1_meta_q;
+  logic      [       BANK_W-1:0] s1_bank_q;
+  logic                          s2_valid_q;
+  logic                          s2_meta_q;
+  logic      [       BANK_W-1:0] s2_bank_q;
+  logic                          s3_valid_q;
+  logic                          s3_meta_q;
+  logic      [        LEN_W-1:0] s3_base_q;
+  logic                          s4_valid_q;
+  logic                          s4_meta_q;
+  logic      [        LOW_W-1:0] s4_low_q;
+  logic                          s4_carry_q;
+  logic      [       HIGH_W-1:0] s4_operand_q;
+
+  logic                          addr_accept;
+  logic                          meta_accept;
+  logic                          accept;
+  logic                          pop;
+  logic      [ LINE_INDEX_W-1:0] operand;
+  logic      [        LOW_W-1:0] low_addend;
+  logic      [          LOW_W:0] low_sum;
+  logic      [       HIGH_W-1:0] high_addend;
+  logic      [         HIGH_W:0] high_sum;
+  response_t                     response;
+  response_t                     rsp;
+  logic                          response_room;
+  logic                          rsp_valid;
+  logic      [OUTSTANDING_W-1:0] rsp_count;
+
+  // Accept a request only when its response has a place
+  assign addr_req_ready_o = drop_i || (addr_enable_i && ready_q);
+  assign meta_req_ready_o = drop_i || (meta_enable_i && ready_q);
+  assign addr_accept = addr_req_valid_i && addr_enable_i && ready_q && !clear_i;
+  assign meta_accept = meta_req_valid_i && meta_enable_i && ready_q && !clear_i;
+  assign accept = addr_accept || meta_accept;
+
+  // Read the cursor and add the line's tuples to it
+  assign rmw_valid_o = accept;
+  assign rmw_part_o = meta_accept ? meta_req_part_i : addr_req_i.part;
+  assign rmw_amount_o = meta_accept ? '0 : AMOUNT_W'(addr_req_i.tuples);
+  assign rmw_write_o = !meta_accept;
+
+  // Track lookups until their responses leave
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      outstanding_q <= '0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      ready_q <= 1'b0;
+      outstanding_q <= '0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      ready_q <= (outstanding_q + OUTSTANDING_W'(accept) - OUTSTANDING_W'(pop))
+          < OUTSTANDING_W'(RSP_DEPTH);
+      outstanding_q <= outstanding_q + OUTSTANDING_W'(accept) - OUTSTANDING_W'(pop);
+      s1_valid_q <= accept;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  // Take the cursor from its bank
+  always_ff @(posedge clk_i) begin
+    s1_meta_q <= meta_accept;
+    s1_bank_q <= rmw_part_o[BANK_W-1:0];
+    s2_meta_q <= s1_meta_q;
+    s2_bank_q <= s1_bank_q;
+    s3_meta_q <= s2_meta_q;
+    s3_base_q <= base_i[s2_bank_q];
+  end
+
+  // Scale the cursor to lines and add the output address in two halves
+  always_comb begin
+    if (s3_meta_q) begin
+      operand = LINE_INDEX_W'(s3_base_q);
+      low_addend = '0;
+    end else begin
+      operand = LINE_INDEX_W'(s3_base_q >> (2'd3 - tuple_log2_lanes(tuple_size_i)));
+      low_addend = out_line_i[LOW_W-1:0];
+    end
+    low_sum = {1'b0, operand[LOW_W-1:0]} + {1'b0, low_addend};
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_meta_q <= s3_meta_q;
+    s4_low_q <= low_sum[LOW_W-1:0];
+    s4_carry_q <= low_sum[LOW_W];
+    s4_operand_q <= operand[LINE_INDEX_W-1:LOW_W];
+  end
+
+  assign high_addend = s4_meta_q ? '0 : out_line_i[LINE_INDEX_W-1:LOW_W];
+  assign high_sum = {1'b0, s4_operand_q} + {1'b0, high_addend} + (HIGH_W + 1)'(s4_carry_q);
+  assign response.meta = s4_meta_q;
+  assign response.value = {high_sum[HIGH_W-1:0], s4_low_q};
+
+  // Queue responses in request order
+  lhj_fifo #(
+      .data_t(response_t),
+      .DEPTH (RSP_DEPTH)
+  ) u_responses (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (s4_valid_q),
+      .in_ready_o (response_room),
+      .in_data_i  (response),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(rsp.meta ? meta_rsp_ready_i : addr_rsp_ready_i),
+      .out_data_o (rsp),
+      .count_o    (rsp_count)
+  );
+
+  assign pop = rsp_valid && (rsp.meta ? meta_rsp_ready_i : addr_rsp_ready_i);
+  assign addr_rsp_valid_o = rsp_valid && !rsp.meta;
+  assign addr_rsp_o = {rsp.value, LINE_ADDR_LSB'(0)};
+  assign meta_rsp_valid_o = rsp_valid && rsp.meta;
+  assign meta_rsp_offset_o = rsp.value[LEN_W-1:0];
+  assign idle_o = (outstanding_q == '0);
+
+  `LHJ_ASSERT_HANDSHAKE(AddrRspStable_A, addr_rsp_valid_o, addr_rsp_ready_i, addr_rsp_o, clk_i,
+                        (rst_ni && !clear_i))
+  `LHJ_ASSERT_HANDSHAKE(MetaRspStable_A, meta_rsp_valid_o, meta_rsp_ready_i, meta_rsp_offset_o,
+                        clk_i, (rst_ni && !clear_i))
+  `LHJ_ASSERT(OneRequester_A, !(addr_accept && meta_accept))
+  `LHJ_ASSERT(ResponseRoom_A, s4_valid_q |-> response_room)
+  `LHJ_ASSERT(OutstandingInRange_A, outstanding_q <= OUTSTANDING_W'(RSP_DEPTH))
+  `LHJ_ASSERT(
+      OutstandingMatches_A,
+      32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q))
+  `LHJ_ASSERT(AddressNoWrap_A, s4_valid_q |-> !high_sum[HIGH_W])
+  `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
+  `LHJ_ASSERT_KNOWN(BaseKnown_A, s3_valid_q, s3_base_q)
+
+endmodule
