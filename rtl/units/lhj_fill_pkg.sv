@@ -1,0 +1,35 @@
+// Fill unit types
+
+package lhj_fill_pkg;
+
+  import lhj_pkg::*;
+
+  // Row index at the largest build
+  localparam int unsigned FILL_ROW_W = PART_BITS_LIMIT - BANK_W;
+  localparam int unsigned WORD_INDEX_W = $clog2(LANES);
+
+  // Fill state of one partition
+  typedef struct packed {
+    logic [FILL_ROW_W-1:0] buffer;
+    logic [SLOT_W-1:0]     next_slot;
+    logic [SLOT_W-1:0]     line_start;
+    logic                  head;
+  } fill_state_t;
+
+  // Lanes of one partition merged from one beat
+  typedef struct packed {
+    logic [PART_W-1:0]            part;
+    logic [WORD_INDEX_W-1:0]      last_word;
+    logic [LANES-1:0][LANE_W-1:0] data;
+  } fill_entry_t;
+
+  // Line waiting for read-out
+  typedef struct packed {
+    logic [PART_W-1:0]     part;
+    logic [FILL_ROW_W-1:0] row;
+    logic [SLOT_W-1:0]     first_slot;
+    logic [SLOT_W-1:0]     last_slot;
+    logic                  head;
+  } line_event_t;
+
+endpackage
