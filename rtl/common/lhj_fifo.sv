@@ -8,16 +8,16 @@ module lhj_fifo #(
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               clear_i,
-    input  logic               in_valid_i,
-    output logic               in_ready_o,
-    input  data_t              in_data_i,
-    output logic               out_valid_o,
-    input  logic               out_ready_i,
-    output data_t              out_data_o,
-    output logic [COUNT_W-1:0] count_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                clear_i,
+    input  logic                in_valid_i,
+    output logic                in_ready_o,
+    input  data_t               in_data_i,
+    output logic                out_valid_o,
+    input  logic                out_ready_i,
+    output data_t               out_data_o,
+    output logic  [COUNT_W-1:0] count_o
 );
 
   data_t storage_q[DEPTH];
@@ -27,7 +27,7 @@ module lhj_fifo #(
   logic push;
   logic pop;
 
-  assign in_ready_o = (count_q != COUNT_W'(DEPTH));
+  assign in_ready_o  = (count_q != COUNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
 
   // Select the head entry

@@ -9,16 +9,16 @@ module lhj_mwq #(
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic  [PUSH-1:0]             in_valid_i,
-    input  data_t [PUSH-1:0]             in_data_i,
-    output logic                         in_ready_o,
-    output logic                         out_valid_o,
-    input  logic                         out_ready_i,
-    output data_t                        out_data_o,
-    output logic  [COUNT_W-1:0]          count_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                clear_i,
+    input  logic  [   PUSH-1:0] in_valid_i,
+    input  data_t [   PUSH-1:0] in_data_i,
+    output logic                in_ready_o,
+    output logic                out_valid_o,
+    input  logic                out_ready_i,
+    output data_t               out_data_o,
+    output logic  [COUNT_W-1:0] count_o
 );
 
   data_t storage_q[DEPTH];

@@ -16,13 +16,13 @@ module lhj_ram_1p #(
     input  logic                rst_ni,
     input  logic                req_i,
     input  logic                write_i,
-    input  logic [ADDR_W-1:0]   addr_i,
+    input  logic [  ADDR_W-1:0] addr_i,
     input  logic [GRANULES-1:0] wmask_i,
-    input  logic [WIDTH-1:0]    wdata_i,
-    output logic [WIDTH-1:0]    rdata_o
+    input  logic [   WIDTH-1:0] wdata_i,
+    output logic [   WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] array_q[DEPTH];
+  logic [WIDTH-1:0] array_q [DEPTH];
   logic [WIDTH-1:0] read_q;
   logic [WIDTH-1:0] rdata_q;
 

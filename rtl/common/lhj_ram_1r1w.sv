@@ -15,15 +15,15 @@ module lhj_ram_1r1w #(
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                read_i,
-    input  logic [ADDR_W-1:0]   raddr_i,
-    output logic [WIDTH-1:0]    rdata_o,
+    input  logic [  ADDR_W-1:0] raddr_i,
+    output logic [   WIDTH-1:0] rdata_o,
     input  logic                write_i,
-    input  logic [ADDR_W-1:0]   waddr_i,
+    input  logic [  ADDR_W-1:0] waddr_i,
     input  logic [GRANULES-1:0] wmask_i,
-    input  logic [WIDTH-1:0]    wdata_i
+    input  logic [   WIDTH-1:0] wdata_i
 );
 
-  logic [WIDTH-1:0] array_q[DEPTH];
+  logic [WIDTH-1:0] array_q [DEPTH];
   logic [WIDTH-1:0] read_q;
   logic [WIDTH-1:0] rdata_q;
 

@@ -145,10 +145,10 @@ package lhj_pkg;
 
   // Line handed from fill to flush, slots first_slot..last_slot valid
   typedef struct packed {
-    logic [PART_W-1:0]           part;
-    logic [SLOT_W-1:0]           first_slot;
-    logic [SLOT_W-1:0]           last_slot;
-    logic                        head;
+    logic [PART_W-1:0]            part;
+    logic [SLOT_W-1:0]            first_slot;
+    logic [SLOT_W-1:0]            last_slot;
+    logic                         head;
     logic [SLOTS-1:0][LANE_W-1:0] data;
   } line_t;
 

@@ -8,78 +8,78 @@ module lhj_top
     parameter build_e BUILD = BUILD_CONTIGUOUS,
     parameter int unsigned PARTITION_BITS_MAX = PART_BITS_LIMIT
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // AXI4-Lite write address
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
-    input  logic [2:0]             s_axil_awprot_i,
+    input  logic [            2:0] s_axil_awprot_i,
     input  logic                   s_axil_awvalid_i,
     output logic                   s_axil_awready_o,
 
     // AXI4-Lite write data
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
-    input  logic [3:0]             s_axil_wstrb_i,
+    input  logic [            3:0] s_axil_wstrb_i,
     input  logic                   s_axil_wvalid_i,
     output logic                   s_axil_wready_o,
 
     // AXI4-Lite write response
-    output logic [1:0]             s_axil_bresp_o,
-    output logic                   s_axil_bvalid_o,
-    input  logic                   s_axil_bready_i,
+    output logic [1:0] s_axil_bresp_o,
+    output logic       s_axil_bvalid_o,
+    input  logic       s_axil_bready_i,
 
     // AXI4-Lite read address
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
-    input  logic [2:0]             s_axil_arprot_i,
+    input  logic [            2:0] s_axil_arprot_i,
     input  logic                   s_axil_arvalid_i,
     output logic                   s_axil_arready_o,
 
     // AXI4-Lite read data
     output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
-    output logic [1:0]             s_axil_rresp_o,
+    output logic [            1:0] s_axil_rresp_o,
     output logic                   s_axil_rvalid_o,
     input  logic                   s_axil_rready_i,
 
     // AXI4 read address
-    output logic [RD_ID_W-1:0]     m_axi_arid_o,
-    output logic [ADDR_W-1:0]      m_axi_araddr_o,
-    output logic [AXI_LEN_W-1:0]   m_axi_arlen_o,
-    output logic [2:0]             m_axi_arsize_o,
-    output logic [1:0]             m_axi_arburst_o,
-    output logic                   m_axi_arvalid_o,
-    input  logic                   m_axi_arready_i,
+    output logic [  RD_ID_W-1:0] m_axi_arid_o,
+    output logic [   ADDR_W-1:0] m_axi_araddr_o,
+    output logic [AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [          2:0] m_axi_arsize_o,
+    output logic [          1:0] m_axi_arburst_o,
+    output logic                 m_axi_arvalid_o,
+    input  logic                 m_axi_arready_i,
 
     // AXI4 read data
-    input  logic [RD_ID_W-1:0]     m_axi_rid_i,
-    input  logic [DATA_W-1:0]      m_axi_rdata_i,
-    input  logic [1:0]             m_axi_rresp_i,
-    input  logic                   m_axi_rlast_i,
-    input  logic                   m_axi_rvalid_i,
-    output logic                   m_axi_rready_o,
+    input  logic [RD_ID_W-1:0] m_axi_rid_i,
+    input  logic [ DATA_W-1:0] m_axi_rdata_i,
+    input  logic [        1:0] m_axi_rresp_i,
+    input  logic               m_axi_rlast_i,
+    input  logic               m_axi_rvalid_i,
+    output logic               m_axi_rready_o,
 
     // AXI4 write address
-    output logic [WR_ID_W-1:0]     m_axi_awid_o,
-    output logic [ADDR_W-1:0]      m_axi_awaddr_o,
-    output logic [AXI_LEN_W-1:0]   m_axi_awlen_o,
-    output logic [2:0]             m_axi_awsize_o,
-    output logic [1:0]             m_axi_awburst_o,
-    output logic                   m_axi_awvalid_o,
-    input  logic                   m_axi_awready_i,
+    output logic [  WR_ID_W-1:0] m_axi_awid_o,
+    output logic [   ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [AXI_LEN_W-1:0] m_axi_awlen_o,
+    output logic [          2:0] m_axi_awsize_o,
+    output logic [          1:0] m_axi_awburst_o,
+    output logic                 m_axi_awvalid_o,
+    input  logic                 m_axi_awready_i,
 
     // AXI4 write data
-    output logic [DATA_W-1:0]      m_axi_wdata_o,
-    output logic [STRB_W-1:0]      m_axi_wstrb_o,
-    output logic                   m_axi_wlast_o,
-    output logic                   m_axi_wvalid_o,
-    input  logic                   m_axi_wready_i,
+    output logic [DATA_W-1:0] m_axi_wdata_o,
+    output logic [STRB_W-1:0] m_axi_wstrb_o,
+    output logic              m_axi_wlast_o,
+    output logic              m_axi_wvalid_o,
+    input  logic              m_axi_wready_i,
 
     // AXI4 write response
-    input  logic [WR_ID_W-1:0]     m_axi_bid_i,
-    input  logic [1:0]             m_axi_bresp_i,
-    input  logic                   m_axi_bvalid_i,
-    output logic                   m_axi_bready_o,
+    input  logic [WR_ID_W-1:0] m_axi_bid_i,
+    input  logic [        1:0] m_axi_bresp_i,
+    input  logic               m_axi_bvalid_i,
+    output logic               m_axi_bready_o,
 
-    output logic                   irq_o
+    output logic irq_o
 );
 
   logic rst_n;
@@ -155,43 +155,43 @@ module lhj_top
       .BUILD             (BUILD),
       .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
   ) u_ctrl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .s_axil_awaddr_i    (s_axil_awaddr_i),
-      .s_axil_awprot_i    (s_axil_awprot_i),
-      .s_axil_awvalid_i   (s_axil_awvalid_i),
-      .s_axil_awready_o   (s_axil_awready_o),
-      .s_axil_wdata_i     (s_axil_wdata_i),
-      .s_axil_wstrb_i     (s_axil_wstrb_i),
-      .s_axil_wvalid_i    (s_axil_wvalid_i),
-      .s_axil_wready_o    (s_axil_wready_o),
-      .s_axil_bresp_o     (s_axil_bresp_o),
-      .s_axil_bvalid_o    (s_axil_bvalid_o),
-      .s_axil_bready_i    (s_axil_bready_i),
-      .s_axil_araddr_i    (s_axil_araddr_i),
-      .s_axil_arprot_i    (s_axil_arprot_i),
-      .s_axil_arvalid_i   (s_axil_arvalid_i),
-      .s_axil_arready_o   (s_axil_arready_o),
-      .s_axil_rdata_o     (s_axil_rdata_o),
-      .s_axil_rresp_o     (s_axil_rresp_o),
-      .s_axil_rvalid_o    (s_axil_rvalid_o),
-      .s_axil_rready_i    (s_axil_rready_i),
-      .cfg_o              (cfg),
-      .phase_o            (phase),
-      .phase_start_o      (phase_start),
-      .abort_o            (ctrl_abort),
-      .hist_clear_done_i  (hist_clear_done),
-      .fill_clear_done_i  (fill_clear_done),
-      .hist_count_done_i  (hist_count_done),
-      .hist_prefix_done_i (hist_prefix_done),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .s_axil_awaddr_i(s_axil_awaddr_i),
+      .s_axil_awprot_i(s_axil_awprot_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i(s_axil_wdata_i),
+      .s_axil_wstrb_i(s_axil_wstrb_i),
+      .s_axil_wvalid_i(s_axil_wvalid_i),
+      .s_axil_wready_o(s_axil_wready_o),
+      .s_axil_bresp_o(s_axil_bresp_o),
+      .s_axil_bvalid_o(s_axil_bvalid_o),
+      .s_axil_bready_i(s_axil_bready_i),
+      .s_axil_araddr_i(s_axil_araddr_i),
+      .s_axil_arprot_i(s_axil_arprot_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o(s_axil_rdata_o),
+      .s_axil_rresp_o(s_axil_rresp_o),
+      .s_axil_rvalid_o(s_axil_rvalid_o),
+      .s_axil_rready_i(s_axil_rready_i),
+      .cfg_o(cfg),
+      .phase_o(phase),
+      .phase_start_o(phase_start),
+      .abort_o(ctrl_abort),
+      .hist_clear_done_i(hist_clear_done),
+      .fill_clear_done_i(fill_clear_done),
+      .hist_count_done_i(hist_count_done),
+      .hist_prefix_done_i(hist_prefix_done),
       .fill_scatter_done_i(fill_scatter_done),
-      .fill_drain_done_i  (fill_drain_done),
+      .fill_drain_done_i(fill_drain_done),
       .flush_lines_empty_i(flush_lines_empty),
-      .meta_done_i        (meta_done),
-      .units_idle_i       (rd_idle && hash_idle && hist_idle && fill_idle && flush_idle && meta_idle),
-      .rd_error_i         (rd_error),
-      .wr_error_i         (wr_error),
-      .irq_o              (irq_o)
+      .meta_done_i(meta_done),
+      .units_idle_i(rd_idle && hash_idle && hist_idle && fill_idle && flush_idle && meta_idle),
+      .rd_error_i(rd_error),
+      .wr_error_i(wr_error),
+      .irq_o(irq_o)
   );
 
   lhj_rd u_rd (
@@ -357,7 +357,7 @@ module lhj_top
       .writes_idle_i     (flush_idle)
   );
 
-  `LHJ_ASSERT(OnePassConsumer_A, part_valid |-> phase inside {PHASE_HIST, PHASE_SCATTER, PHASE_ABORT},
-              clk_i, rst_n)
+  `LHJ_ASSERT(OnePassConsumer_A,
+              part_valid |-> phase inside {PHASE_HIST, PHASE_SCATTER, PHASE_ABORT}, clk_i, rst_n)
 
 endmodule
