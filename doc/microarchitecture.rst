@@ -118,11 +118,27 @@ Lines (``line_t``, fill to flush). A line of one partition with slots
 output order. In ``PHASE_DRAIN`` every partial line arrives after every full line
 of its partition.
 
+Held heads. A partition whose start offset is not on a 64-byte line begins
+with a head line, which starts at a nonzero slot. When the partition owns two or
+more buffers (``bits < PARTITION_BITS_MAX``) and its tuples reach the end of the
+head line, fill keeps the completed head line in its buffer instead of sending
+it, and the partition's ring goes on with its other buffers. In ``PHASE_DRAIN``
+fill emits, for every partition in index order, its held head line with
+``head`` set and then its partial current line, if it has one. Every other line
+has ``head`` clear, including a first line that never completes, which is
+emitted in the drain as the partition's partial line. With one buffer per
+partition no head is held, and a head line is sent when it completes.
+
 Line addresses (``addr_req_t`` and ``addr_rsp``, flush and hist). For each line,
 in line order, flush sends the partition and the number of tuples in the line,
 and hist answers in request order with the line's byte address,
 ``out_addr + cursor * tuple_size`` rounded down to 64 bytes, and adds the tuples
-to the cursor.
+to the cursor. The prefix starts the cursor of a partition whose head will be
+held at its first full line, which is the start offset plus the tuples of the
+head line. A held head line does not use its own cursor. Its address is
+``out_addr + end[p-1] * tuple_size`` rounded down to 64 bytes, where ``end[p-1]``
+is the cursor of the partition before it, which is final by then because every
+line of that partition has been requested.
 
 End offsets (meta and hist). Meta asks for partitions in order and hist answers
 in request order with the cursor, which is the end offset in tuples once every
@@ -166,7 +182,11 @@ out for flush. An entry never writes a pending buffer. The eight line queues are
 read round-robin, and a line read wins the bank over a fill write.
 
 ``lhj_flush`` copies each line into a staging buffer of eight lines, gets its
-address from hist, and issues an AW only when its data is staged. Full lines go
+address from hist, and issues an AW only when its data is staged. In
+``PHASE_DRAIN`` and ``PHASE_SETTLE`` it merges consecutive pieces that have the
+same line address (the tail of one partition and the held head of the next, or
+every piece of a small partition) into one write, which is a full line when the
+pieces cover it. Full lines go
 out as 2-beat bursts. A partial line is a 1-beat burst when its bytes lie in one
 32-byte half and a 2-beat burst otherwise, with strobes for its valid slots. Up
 to 64 writes are in flight, each with its own AWID, and a slot is freed in the
