@@ -8,9 +8,13 @@ partition number for every tuple, and writes each partition as one dense array
 through its AXI4 write manager. It then writes a count and an end offset per
 partition and places a completion record in the completion queue.
 
-This document describes the contiguous build (``BUILD = BUILD_CONTIGUOUS``),
-which reads the input twice: once to count the tuples of each partition and
-once to scatter them to their final offsets.
+Two builds share the ports and the register map. The contiguous build
+(``BUILD = BUILD_CONTIGUOUS``) reads the input twice, once to count the tuples
+of each partition and once to scatter them to their final offsets. The paged
+build (``BUILD = BUILD_PAGED``) reads the input once and writes each partition
+into a chain of pages that software supplies through a free-page ring. Most of
+this document holds for both builds. The paged build is described in its own
+section.
 
 Ports and parameters
 --------------------
@@ -44,7 +48,7 @@ follow the AXI4 names with the prefixes in the table.
      - level interrupt, active high
    * - ``BUILD``
      - ``build_e``
-     - ``BUILD_CONTIGUOUS`` (default)
+     - ``BUILD_CONTIGUOUS`` (default) or ``BUILD_PAGED``
    * - ``PARTITION_BITS_MAX``
      - 4 to 12
      - largest partition bits a job may use, 12 by default
@@ -86,7 +90,7 @@ ignored.
    * - 0x010
      - ``STATUS``
      - RO
-     - [0] busy: a job is being processed
+     - [0] busy: a job is being processed, [1] paged build: the job waits on a head page of another size
    * - 0x014
      - ``EVENTS``
      - W1C
@@ -94,7 +98,7 @@ ignored.
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
-     - [2:0] one enable per ``EVENTS`` bit, reset 0, upper bits read zero
+     - [5:0] one enable per ``EVENTS`` bit, reset 0, upper bits read zero
    * - 0x020
      - ``RING_COUNT``
      - RO
@@ -123,6 +127,34 @@ ignored.
      - ``CPL_POP``
      - WO
      - removes the head record, no effect when the queue is empty
+   * - 0x0A0
+     - ``PAGE_PUSH_LO``
+     - WO
+     - paged build: [31:12] page address bits 31:12, [2:0] page size code; a write pushes the page
+   * - 0x0A4
+     - ``PAGE_PUSH_HI``
+     - RW
+     - paged build: [15:0] page address bits 47:32 for the next push, reset 0
+   * - 0x0A8
+     - ``PAGE_COUNT``
+     - RO
+     - paged build: [8:0] pages in the free-page ring
+   * - 0x0AC
+     - ``PAGE_THRESHOLD``
+     - RW
+     - paged build: [8:0] low-water mark of the ring, reset 0
+   * - 0x0B0
+     - ``PAGE_HEAD_LO``
+     - RO
+     - paged build: the page at the head of the ring, [31:12] address bits 31:12, [2:0] size code, zero when the ring is empty
+   * - 0x0B4
+     - ``PAGE_HEAD_HI``
+     - RO
+     - paged build: [15:0] address bits 47:32 of the head page
+   * - 0x0B8
+     - ``PAGE_DISCARD``
+     - WO
+     - paged build: removes the head page of the ring, no effect when the ring is empty
 
 The ``EVENTS`` bits are set by the block and cleared by writing one.
 
@@ -137,6 +169,17 @@ The ``EVENTS`` bits are set by the block and cleared by writing one.
      - a completion with a status other than OK was posted
    * - 2
      - a submit was dropped because the descriptor ring was full
+   * - 3
+     - paged build: the free-page ring holds fewer pages than ``PAGE_THRESHOLD``
+   * - 4
+     - paged build: a page push was dropped because the free-page ring was full
+   * - 5
+     - paged build: the job waits on a head page whose size differs from the job's page size
+
+Bits 3 and 5 are set in every cycle in which their condition holds, so after
+you clear one it is set again at once while the condition lasts. Bits 3 to 5
+stay zero in the contiguous build, and the registers marked paged build read
+zero there and ignore writes.
 
 ``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so it follows a
 change of either register one cycle later. When the block sets an event bit in
@@ -192,7 +235,7 @@ ignored.
      - shift, 0 to 63
    * - 7
      - [26:24]
-     - page size, used by the paged build only
+     - page size, paged build only: 0 for 4, 1 for 8, 2 for 16, 3 for 32, 4 for 64 KB
    * - 7
      - [31]
      - interrupt on completion
@@ -240,7 +283,9 @@ access is made for it.
      - 0x01 ``BAD_BITS``
    * - tuple size code above 3
      - 0x02 ``BAD_TUPLE``
-   * - output address not 64-byte aligned
+   * - paged build: page size code above 4
+     - 0x03 ``BAD_PAGE``
+   * - contiguous build: output address not 64-byte aligned
      - 0x04 ``BAD_OUT_ADDR``
    * - metadata address not 64-byte aligned
      - 0x05 ``BAD_META_ADDR``
@@ -249,11 +294,13 @@ access is made for it.
    * - the input, output or metadata range ends above 2^48
      - 0x07 ``BAD_RANGE``
 
-The input range is ``length * tuple_size`` bytes from the input address, the
-output range the same number of bytes from the output address, and the metadata
-range ``2 * max(64, 4 * 2^bits)`` bytes from the metadata address. A range that
-ends exactly at 2^48 is legal. Code 0x03 (``BAD_PAGE``) is reserved for the paged
-build, and the contiguous build ignores the page size field. An empty input or
+The input range is ``length * tuple_size`` bytes from the input address. In the
+contiguous build the output range is the same number of bytes from the output
+address and the metadata range is ``2 * max(64, 4 * 2^bits)`` bytes from the
+metadata address. In the paged build there is no output range, and the metadata
+range is ``16 * 2^bits`` bytes. A range that ends exactly at 2^48 is legal. The
+contiguous build ignores the page size field, and the paged build ignores the
+output address. An empty input or
 output range (zero length) never fails this check. The input, output and
 metadata ranges must not overlap. If they do, the contents of the output and
 metadata ranges are undefined, but the job still completes as if they did not,
@@ -379,6 +426,78 @@ system must be reset with the block. The first AXI4-Lite transfer may be
 presented in the first cycle after the reset is released and is accepted once
 the synchronization completes.
 
+Paged build
+-----------
+
+The paged build reads the input once and writes every partition into a chain of
+pages. You supply free pages through ``PAGE_PUSH_HI`` and ``PAGE_PUSH_LO`` into
+an on-chip ring of 256 pages. Each push holds a 4 KB aligned address and a page
+size code, and the page covers ``page_size`` bytes from that address. A job
+takes pages from the head of the ring in ring order, and it uses only pages
+whose size code equals its own page size. Pages that a job does not take stay in
+the ring for the next job.
+
+Page layout. Line 0 (the first 64 bytes) of a page is its header, and tuples
+fill lines 1 onward. A page therefore holds ``(page_size - 64) / tuple_size``
+tuples. Tuple ``j`` of a page is at ``page + 64 + j * tuple_size``. A partition
+fills its pages one after the other, in input order, and every page of a chain
+except the last is full.
+
+.. list-table:: Page header, little-endian
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 7
+     - address of the next page of the chain, zero in the last page
+   * - 8 to 11
+     - tuples in this page
+   * - 12 to 13
+     - partition number
+   * - 14
+     - flags: bit 0 is set in the last page of the chain
+   * - 15
+     - page size code
+   * - 16 to 63
+     - zero
+
+The last-page flag is the only end-of-chain mark. A page at address zero is a
+legal page, so a next-page address of zero does not end a chain by itself.
+Every header is written as one full 64-byte line.
+
+A partition takes its first page when its first line is written, and a new page
+when its current page is full. Partitions without tuples take no page. When the
+ring is empty, or its head page has another size, the write that needs the page
+waits, and so does the rest of the job. A waiting write is issued within 32
+cycles of the ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` write handshake that puts a
+usable page at the head. While the head page has another size, ``STATUS`` bit 1
+and ``EVENTS`` bit 5 are set, and you remove the page with ``PAGE_DISCARD``
+after reading it from ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``.
+
+Directory. After the last data write, the block writes the headers of the last
+pages and a directory of ``2^bits`` entries of 16 bytes at the metadata address:
+
+.. list-table:: Directory entry of partition p, at ``meta_addr + 16p``, little-endian
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 7
+     - address of the partition's first page, zero when it has no tuples
+   * - 8 to 11
+     - tuples in the partition
+   * - 12 to 15
+     - pages in the chain
+
+You detect an empty partition by its tuple count, not by its page address.
+Below 4 partitions the directory does not fill its 64-byte line, and the bytes
+of the line beyond it are not written.
+
+Writes. Every data write of the paged build lies in lines 1 onward of a page
+that the job took, and every header write is line 0 of such a page. No byte
+outside the pages that the job took and the directory is written. A job of zero
+tuples takes no page and writes only its directory, which is all zero.
+
 Where requests meet
 -------------------
 
@@ -401,3 +520,11 @@ Where requests meet
      - accepted in any order, because no two writes of a job overlap
    * - a read error and a write error in the same cycle
      - ``READ_ERROR`` is reported
+   * - ``PAGE_PUSH_LO`` into a full ring
+     - the push is dropped and ``EVENTS`` bit 4 is set
+   * - ``PAGE_PUSH_LO`` in the cycle the job takes the head page
+     - both take effect, and a push into a ring that was full is dropped
+   * - ``PAGE_DISCARD`` in the cycle the job takes the head page
+     - the job's take goes first, and the discard removes the page after it
+   * - a W1C clear of ``EVENTS`` bit 3 or 5 while its condition holds
+     - the bit stays set
