@@ -1,0 +1,508 @@
+// Fill unit tests
+
+#include "fill_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace fill_tb {
+
+namespace {
+
+// Traffic presets
+Traffic free_traffic() { return Traffic(); }
+
+Traffic light_traffic() {
+  Traffic traffic;
+  traffic.input_idle = 0.1;
+  traffic.slot_idle = 0.1;
+  traffic.ready_drop = 0.1;
+  return traffic;
+}
+
+Traffic heavy_traffic() {
+  Traffic traffic;
+  traffic.input_idle = 0.3;
+  traffic.slot_idle = 0.3;
+  traffic.ready_drop = 0.5;
+  traffic.stall_chance = 0.005;
+  traffic.stall_max = 300;
+  return traffic;
+}
+
+// Holds line_ready_i low long enough to leave whole rings of buffers pending
+Traffic long_stall_traffic() {
+  Traffic traffic;
+  traffic.input_idle = 0.05;
+  traffic.slot_idle = 0.05;
+  traffic.ready_drop = 0.2;
+  traffic.stall_chance = 0.002;
+  traffic.stall_max = 3000;
+  return traffic;
+}
+
+Traffic random_traffic(Random& random) {
+  switch (random.below(4)) {
+    case 0: return free_traffic();
+    case 1: return light_traffic();
+    case 2: return heavy_traffic();
+  }
+  return long_stall_traffic();
+}
+
+Job new_job(unsigned bits, unsigned tuple_bytes, const std::string& label) {
+  Job job;
+  job.bits = bits;
+  job.tuple_bytes = tuple_bytes;
+  job.label = label;
+  return job;
+}
+
+// Append tuples in runs of one partition
+template <typename Choose>
+void add_runs(Job& job, Random& random, size_t tuples, unsigned max_run, Choose choose) {
+  size_t target = job.tuples.size() + tuples;
+  while (job.tuples.size() < target) {
+    uint32_t part = choose();
+    size_t run = std::min<size_t>(random.range(1, max_run), target - job.tuples.size());
+    job.tuples.insert(job.tuples.end(), run, part);
+  }
+}
+
+void add_uniform(Job& job, Random& random, size_t tuples, unsigned max_run) {
+  uint32_t partitions = 1u << job.bits;
+  add_runs(job, random, tuples, max_run, [&] { return uint32_t(random.below(partitions)); });
+}
+
+void add_from(Job& job, Random& random, size_t tuples, unsigned max_run, const std::vector<uint32_t>& parts) {
+  add_runs(job, random, tuples, max_run, [&] { return parts[random.below(parts.size())]; });
+}
+
+template <typename T>
+void shuffle(std::vector<T>& items, Random& random) {
+  for (size_t index = items.size(); index > 1; --index) std::swap(items[index - 1], items[random.below(index)]);
+}
+
+std::vector<uint32_t> pick_partitions(Random& random, unsigned bits, unsigned count, uint32_t lowest) {
+  std::vector<uint32_t> all;
+  for (uint32_t part = lowest; part < (1u << bits); ++part) all.push_back(part);
+  shuffle(all, random);
+  all.resize(std::min<size_t>(count, all.size()));
+  std::sort(all.begin(), all.end());
+  return all;
+}
+
+// Group tuples of one partition so that whole groups share a beat
+struct Group {
+  uint32_t part;
+  unsigned tuples;
+};
+
+void split_groups(std::vector<Group>& groups, Random& random, uint32_t part, unsigned tuples, unsigned unit) {
+  while (tuples > 0) {
+    unsigned size = (tuples >= 2 * unit && random.chance(0.5)) ? 2 * unit : unit;
+    groups.push_back({part, size});
+    tuples -= size;
+  }
+}
+
+void append_groups(Job& job, const std::vector<Group>& groups) {
+  for (const Group& group : groups) job.tuples.insert(job.tuples.end(), group.tuples, group.part);
+}
+
+// 8-byte tuples where every used partition starts at slot 7, fed in lane pairs and quads
+Job slot7_job(Random& random, unsigned bits, unsigned used, unsigned min_lines, unsigned max_lines) {
+  Job job = new_job(bits, 8, "slot 7 crossings");
+  std::vector<Group> groups;
+
+  // Pad partition 0 to end at slot 6, keeping its odd tuple for the end of the input
+  unsigned pad = 8 * unsigned(random.range(0, 3)) + 7;
+  split_groups(groups, random, 0, pad - 1, 2);
+  for (uint32_t part : pick_partitions(random, bits, used, 1))
+    split_groups(groups, random, part, 8 * unsigned(random.range(min_lines, max_lines)), 2);
+  shuffle(groups, random);
+  append_groups(job, groups);
+  job.tuples.push_back(0);
+  return job;
+}
+
+// 16-byte tuples where every used partition starts at slot 6
+Job slot6_job(Random& random, unsigned bits, unsigned min_lines, unsigned max_lines) {
+  Job job = new_job(bits, 16, "slot 6 crossings");
+  std::vector<Group> groups;
+  split_groups(groups, random, 0, 4 * unsigned(random.range(0, 3)) + 3, 1);
+  for (uint32_t part = 1; part < (1u << bits); ++part)
+    split_groups(groups, random, part, 4 * unsigned(random.range(min_lines, max_lines)), 1);
+  shuffle(groups, random);
+  append_groups(job, groups);
+  return job;
+}
+
+Job random_job(Random& random, size_t max_lanes) {
+  static const unsigned sizes[] = {8, 16, 32, 64};
+  unsigned bits = unsigned(random.range(1, 12));
+  unsigned tuple_bytes = sizes[random.below(4)];
+  size_t tuples = random.range(1, max_lanes / (tuple_bytes / 8));
+  Job job = new_job(bits, tuple_bytes, "random");
+  unsigned max_run = unsigned(random.range(1, 8));
+  switch (random.below(4)) {
+    case 0:
+      job.label = "random uniform";
+      add_uniform(job, random, tuples, max_run);
+      break;
+    case 1: {
+      job.label = "random skew";
+      uint32_t hot = uint32_t(random.below(1u << bits));
+      uint32_t partitions = 1u << bits;
+      add_runs(job, random, tuples, max_run,
+               [&] { return random.chance(0.9) ? hot : uint32_t(random.below(partitions)); });
+      break;
+    }
+    case 2:
+      job.label = "random subset";
+      add_from(job, random, tuples, max_run,
+               pick_partitions(random, bits, unsigned(random.range(1, 16)), 0));
+      break;
+    default:
+      job.label = "random runs";
+      add_uniform(job, random, tuples, 16);
+      break;
+  }
+  return job;
+}
+
+JobStats run(FillBench& bench, const Job& job, const Traffic& traffic) {
+  std::printf("job: %s, %u bits, %u-byte tuples, %zu tuples\n", job.label.c_str(), job.bits, job.tuple_bytes,
+              job.tuples.size());
+  std::fflush(stdout);
+  JobStats stats = bench.run_job(job, traffic);
+  std::printf("  %llu lanes, %llu lines (%llu partial), scatter %llu cycles, drain %llu cycles, checked\n",
+              (unsigned long long)stats.lanes, (unsigned long long)stats.lines,
+              (unsigned long long)stats.partial_lines, (unsigned long long)stats.scatter_cycles,
+              (unsigned long long)stats.drain_cycles);
+  std::fflush(stdout);
+  return stats;
+}
+
+void run_abort(FillBench& bench, const Job& job, const Traffic& traffic, double fraction, bool in_drain = false) {
+  std::printf("job: %s, %u bits, %u-byte tuples, %zu tuples, abort after %.0f%% of the %s\n", job.label.c_str(),
+              job.bits, job.tuple_bytes, job.tuples.size(), fraction * 100.0, in_drain ? "drain" : "beats");
+  std::fflush(stdout);
+  bench.abort_job(job, traffic, fraction, in_drain);
+  std::printf("  unit idle, back in PHASE_IDLE at cycle %llu\n", (unsigned long long)bench.cycle());
+  std::fflush(stdout);
+}
+
+void report_rate(const char* what, const JobStats& stats) {
+  std::printf("rate: %s: %.3f lanes per cycle (%llu lanes, first offer to last beat)\n", what,
+              stats.lanes_per_cycle(), (unsigned long long)stats.lanes);
+  std::fflush(stdout);
+}
+
+// Uniform partitions
+void uniform_test(FillBench& bench, Random& random, unsigned bits, size_t tuples) {
+  Job spread = new_job(bits, 8, "uniform");
+  add_uniform(spread, random, tuples, 1);
+  run(bench, spread, light_traffic());
+
+  Job runs = new_job(bits, 8, "uniform runs");
+  add_uniform(runs, random, tuples / 2, 6);
+  run(bench, runs, heavy_traffic());
+}
+
+void test_uniform_12(FillBench& bench, Random& random) { uniform_test(bench, random, 12, 65536); }
+void test_uniform_8(FillBench& bench, Random& random) { uniform_test(bench, random, 8, 32768); }
+void test_uniform_3(FillBench& bench, Random& random) { uniform_test(bench, random, 3, 32768); }
+
+// Runs of up to eight lanes of one partition land on every slot
+void test_runs_12(FillBench& bench, Random& random) {
+  Job job = new_job(12, 8, "runs");
+  add_uniform(job, random, 49152, 8);
+  run(bench, job, light_traffic());
+  Job stalled = new_job(12, 8, "runs");
+  add_uniform(stalled, random, 16384, 8);
+  run(bench, stalled, heavy_traffic());
+}
+
+// Line crossings at slot 7
+void slot7_test(FillBench& bench, Random& random, unsigned bits, unsigned used, unsigned min_lines,
+                unsigned max_lines) {
+  run(bench, slot7_job(random, bits, used, min_lines, max_lines), free_traffic());
+  run(bench, slot7_job(random, bits, used, min_lines, max_lines), heavy_traffic());
+  run(bench, slot7_job(random, bits, used, min_lines, max_lines), long_stall_traffic());
+}
+
+void test_slot7_12(FillBench& bench, Random& random) { slot7_test(bench, random, 12, 400, 1, 6); }
+void test_slot7_8(FillBench& bench, Random& random) { slot7_test(bench, random, 8, 255, 4, 40); }
+void test_slot7_3(FillBench& bench, Random& random) { slot7_test(bench, random, 3, 7, 200, 1200); }
+
+// Line crossings at slot 6 with 16-byte tuples
+void test_slot6_16b(FillBench& bench, Random& random) {
+  run(bench, slot6_job(random, 6, 1, 40), free_traffic());
+  run(bench, slot6_job(random, 6, 1, 40), heavy_traffic());
+  run(bench, slot6_job(random, 6, 20, 100), long_stall_traffic());
+}
+
+// Wide tuples
+void test_tuple32(FillBench& bench, Random& random) {
+  Job job = new_job(5, 32, "32-byte tuples");
+  add_uniform(job, random, 8192, 3);
+  run(bench, job, light_traffic());
+  Job wide = new_job(12, 32, "32-byte tuples");
+  add_uniform(wide, random, 8192, 2);
+  run(bench, wide, heavy_traffic());
+}
+
+void test_tuple64(FillBench& bench, Random& random) {
+  Job job = new_job(4, 64, "64-byte tuples");
+  add_uniform(job, random, 4096, 3);
+  run(bench, job, light_traffic());
+  Job wide = new_job(12, 64, "64-byte tuples");
+  add_uniform(wide, random, 4096, 2);
+  run(bench, wide, heavy_traffic());
+}
+
+// Wrap every ring of buffers at 1 and 2 bits
+void wrap_test(FillBench& bench, Random& random, unsigned bits) {
+  const unsigned wraps = 6;
+  size_t ring_lanes = size_t(kRowsPerBank) * kSlots;
+  size_t tuples = wraps * ring_lanes * (1u << bits);
+  Job job = new_job(bits, 8, "ring wrap");
+  add_uniform(job, random, tuples, 6);
+  run(bench, job, long_stall_traffic());
+
+  Job wide = new_job(bits, 64, "ring wrap");
+  add_uniform(wide, random, tuples / 8, 2);
+  run(bench, wide, light_traffic());
+}
+
+void test_wrap_1(FillBench& bench, Random& random) { wrap_test(bench, random, 1); }
+void test_wrap_2(FillBench& bench, Random& random) { wrap_test(bench, random, 2); }
+
+// Every lane in one partition, buffers held pending by backpressure
+void skew_test(FillBench& bench, Random& random, unsigned bits) {
+  Traffic traffic = heavy_traffic();
+  traffic.stall_chance = 0.01;
+  traffic.stall_max = 600;
+  traffic.input_idle = 0.0;
+
+  uint32_t hot = uint32_t(random.below(1u << bits));
+  Job single = new_job(bits, 8, "one partition");
+  single.tuples.assign(16384, hot);
+  run(bench, single, traffic);
+
+  Job mostly = new_job(bits, 8, "hot partition");
+  uint32_t partitions = 1u << bits;
+  add_runs(mostly, random, 16384, 4, [&] { return random.chance(0.95) ? hot : uint32_t(random.below(partitions)); });
+  run(bench, mostly, traffic);
+}
+
+void test_skew_12(FillBench& bench, Random& random) { skew_test(bench, random, 12); }
+void test_skew_3(FillBench& bench, Random& random) { skew_test(bench, random, 3); }
+
+// Empty partitions between full ones
+void test_empty_parts(FillBench& bench, Random& random) {
+  std::vector<uint32_t> full;
+  bool filled = random.chance(0.5);
+  for (uint32_t part = 0; part < 256;) {
+    unsigned block = unsigned(random.range(1, 8));
+    for (; block > 0 && part < 256; --block, ++part)
+      if (filled) full.push_back(part);
+    filled = !filled;
+  }
+  Job blocks = new_job(8, 8, "empty blocks");
+  add_from(blocks, random, 24576, 5, full);
+  run(bench, blocks, heavy_traffic());
+
+  Job sparse = new_job(12, 16, "five partitions");
+  add_from(sparse, random, 4096, 5, {1, 7, 8, 2048, 4095});
+  run(bench, sparse, light_traffic());
+
+  Job upper = new_job(1, 8, "partition 1 only");
+  upper.tuples.assign(9999, 1);
+  run(bench, upper, light_traffic());
+
+  Job lower = new_job(2, 8, "partition 0 only");
+  lower.tuples.assign(5001, 0);
+  run(bench, lower, heavy_traffic());
+}
+
+// Jobs smaller than one line
+void test_tiny(FillBench& bench, Random& random) {
+  static const unsigned sizes[] = {8, 16, 32};
+  for (unsigned index = 0; index < 24; ++index) {
+    unsigned tuple_bytes = sizes[random.below(3)];
+    Job job = new_job(unsigned(random.range(1, 12)), tuple_bytes, "under one line");
+    add_uniform(job, random, random.range(1, 64 / tuple_bytes - 1), 2);
+    run(bench, job, random_traffic(random));
+  }
+}
+
+// Jobs of zero tuples between small ones
+void test_zero_length(FillBench& bench, Random& random) {
+  for (unsigned bits : {1u, 12u, unsigned(random.range(2, 11))}) {
+    run(bench, new_job(bits, 8, "zero tuples"), random_traffic(random));
+    Job small = new_job(bits, 16, "small");
+    add_uniform(small, random, random.range(1, 300), 3);
+    run(bench, small, random_traffic(random));
+  }
+}
+
+void test_random(FillBench& bench, Random& random) {
+  for (unsigned index = 0; index < 5; ++index) run(bench, random_job(random, 40000), random_traffic(random));
+}
+
+// Random RAM and flop contents before the reset, set by the plusargs of the list
+void test_random_init(FillBench& bench, Random& random) {
+  Job job = new_job(12, 8, "after random init");
+  add_uniform(job, random, 32768, 4);
+  run(bench, job, light_traffic());
+  run(bench, random_job(random, 20000), random_traffic(random));
+}
+
+// Abort in the scatter, then clean jobs that leave the aborted partitions empty
+void test_abort_scatter(FillBench& bench, Random& random) {
+  static const unsigned choices[] = {12, 8, 3};
+  unsigned bits = choices[random.below(3)];
+  std::vector<uint32_t> even, odd;
+  for (uint32_t part = 0; part < (1u << bits); ++part) (part % 2 ? odd : even).push_back(part);
+
+  Job aborted = new_job(bits, 8, "aborted");
+  add_from(aborted, random, 24576, 6, even);
+  Traffic stalled = heavy_traffic();
+  stalled.stall_max = 2000;
+  run_abort(bench, aborted, stalled, 0.3 + 0.4 * random.unit());
+
+  Job clean = new_job(bits, 8, "after abort, even partitions empty");
+  add_from(clean, random, 12288, 4, odd);
+  run(bench, clean, light_traffic());
+
+  Job again = new_job(bits, 8, "aborted again");
+  add_uniform(again, random, 16384, 3);
+  run_abort(bench, again, light_traffic(), 0.1 + 0.8 * random.unit());
+
+  Job full = new_job(bits, 8, "after abort, all partitions");
+  add_uniform(full, random, 16384, 3);
+  run(bench, full, heavy_traffic());
+}
+
+// Abort once the unit has stopped taking beats, line_ready_i low since the scatter began
+void test_abort_stalled(FillBench& bench, Random& random) {
+  Traffic blocked = free_traffic();
+  blocked.ready_drop = 1.0;
+  for (unsigned bits : {3u, 12u}) {
+    Job aborted = new_job(bits, 8, "aborted with lines blocked");
+    add_uniform(aborted, random, 8192, 4);
+    run_abort(bench, aborted, blocked, 1.0);
+
+    Job clean = new_job(bits, 8, "after blocked abort");
+    add_uniform(clean, random, 4096, 4);
+    run(bench, clean, light_traffic());
+  }
+}
+
+// Abort part way through the drain, as a write error would
+void test_abort_drain(FillBench& bench, Random& random) {
+  for (unsigned bits : {12u, 5u}) {
+    Job aborted = new_job(bits, 8, "aborted in the drain");
+    add_uniform(aborted, random, 1u << (bits + 2), 3);
+    run_abort(bench, aborted, heavy_traffic(), 0.2 + 0.6 * random.unit(), true);
+
+    Job clean = new_job(bits, 16, "after drain abort");
+    add_uniform(clean, random, 4096, 3);
+    run(bench, clean, heavy_traffic());
+  }
+}
+
+// Reset in the scatter, then clean jobs
+void test_reset_scatter(FillBench& bench, Random& random) {
+  for (unsigned bits : {12u, 2u}) {
+    Job abandoned = new_job(bits, 8, "abandoned by reset");
+    add_uniform(abandoned, random, 16384, 4);
+    std::printf("job: %s, %u bits, %zu tuples\n", abandoned.label.c_str(), bits, abandoned.tuples.size());
+    bench.reset_in_scatter(abandoned, heavy_traffic(), 0.2 + 0.6 * random.unit());
+
+    Job clean = new_job(bits, 8, "after reset");
+    add_uniform(clean, random, 8192, 4);
+    run(bench, clean, light_traffic());
+  }
+}
+
+// Jobs of every shape without a reset between them
+void test_back_to_back(FillBench& bench, Random& random) {
+  Job first = new_job(12, 8, "back to back");
+  add_uniform(first, random, 16384, 3);
+  run(bench, first, light_traffic());
+
+  Job second = new_job(1, 64, "back to back");
+  add_uniform(second, random, 2048, 2);
+  run(bench, second, heavy_traffic());
+
+  Job third = new_job(8, 16, "back to back");
+  add_uniform(third, random, 8192, 3);
+  run(bench, third, random_traffic(random));
+
+  Job fourth = new_job(3, 32, "back to back");
+  add_uniform(fourth, random, 4096, 2);
+  run(bench, fourth, random_traffic(random));
+
+  run(bench, slot7_job(random, 12, 300, 1, 4), heavy_traffic());
+
+  Job sixth = new_job(2, 8, "back to back");
+  add_uniform(sixth, random, 20000, 5);
+  run(bench, sixth, long_stall_traffic());
+
+  run(bench, random_job(random, 20000), random_traffic(random));
+}
+
+// Dispatch rate with line_ready_i always high
+void test_rate_8b_12(FillBench& bench, Random& random) {
+  Job job = new_job(12, 8, "rate");
+  add_uniform(job, random, 65536, 1);
+  report_rate("8-byte tuples, 12 bits", run(bench, job, free_traffic()));
+}
+
+void test_rate_64b(FillBench& bench, Random& random) {
+  Job job = new_job(12, 64, "rate");
+  add_uniform(job, random, 8192, 1);
+  report_rate("64-byte tuples, 12 bits", run(bench, job, free_traffic()));
+  Job few = new_job(3, 64, "rate");
+  add_uniform(few, random, 8192, 1);
+  report_rate("64-byte tuples, 3 bits", run(bench, few, free_traffic()));
+}
+
+}  // namespace
+
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> cases = {
+      {"uniform_12", test_uniform_12},
+      {"uniform_8", test_uniform_8},
+      {"uniform_3", test_uniform_3},
+      {"runs_12", test_runs_12},
+      {"slot7_12", test_slot7_12},
+      {"slot7_8", test_slot7_8},
+      {"slot7_3", test_slot7_3},
+      {"slot6_16b", test_slot6_16b},
+      {"tuple32", test_tuple32},
+      {"tuple64", test_tuple64},
+      {"wrap_1", test_wrap_1},
+      {"wrap_2", test_wrap_2},
+      {"skew_12", test_skew_12},
+      {"skew_3", test_skew_3},
+      {"empty_parts", test_empty_parts},
+      {"tiny", test_tiny},
+      {"zero_length", test_zero_length},
+      {"random", test_random},
+      {"random_init", test_random_init},
+      {"abort_scatter", test_abort_scatter},
+      {"abort_stalled", test_abort_stalled},
+      {"abort_drain", test_abort_drain},
+      {"reset_scatter", test_reset_scatter},
+      {"back_to_back", test_back_to_back},
+      {"rate_8b_12", test_rate_8b_12},
+      {"rate_64b", test_rate_64b},
+  };
+  return cases;
+}
+
+}  // namespace fill_tb
