@@ -21,6 +21,9 @@ BUILD_NAME_paged := BUILD_PAGED
 BUILD_VALUE_paged := 1'b1
 
 include dv/dv.mk
+include syn/asap7.mk
+include dv/fill_tb/fill.mk
+include dv/model/model.mk
 include tools/tools.mk
 
 # Test lists and binaries
@@ -39,12 +42,13 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test synth synth-netlist format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
 	@echo "make elab         elaboration check of each shipped build by synthesis"
 	@echo "make test         testbench on the simulator and on Verilator"
+	@echo "make synth        synthesis of the contiguous build for ASAP7 at the slow corner"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
@@ -62,19 +66,40 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-# Run both lists, then print one combined line
+# Run the model checks, the unit and top-level lists, then print one combined line
+MODEL_SELFTEST := build/model/lhj_model_selftest
+MODEL_DUMP := build/model/lhj_model_dump
+FILL_BINARY := build/fill_tb/lhj_fill_tb
+
 test:
-	@$(MAKE) $(FULL_BINARY) $(SMOKE_BINARY) || { echo "0 passed, 1 failed"; exit 1; }
+	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) \
+	  || { echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p build/test
 	@status=0; \
-	echo "test: full list on $(FULL_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 | tee build/test/full.log || status=1; \
+	echo "test: reference model self-test"; \
+	$(MODEL_SELFTEST) 2>&1 | tee build/test/model.log || status=1; \
+	echo "test: reference model against NumPy"; \
+	$(PYTHON) dv/scripts/crosscheck.py --model-dump $(MODEL_DUMP) 2>&1 | tee build/test/crosscheck.log || status=1; \
+	echo "test: fill unit list on $(FILL_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(FILL_BINARY) --list dv/tests/fill_tests.txt \
+	  --log-dir build/test/fill --jobs $(JOBS) 2>&1 | tee build/test/fill.log || status=1; \
+	echo "test: top-level list on $(FULL_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 \
+	  | tee build/test/full.log || status=1; \
 	echo "test: smoke tests on $(SMOKE_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
 	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
 	  | tee build/test/smoke.log || status=1; \
-	$(TEST_SUMMARY) build/test/full.log build/test/smoke.log || status=1; \
+	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log \
+	  build/test/full.log build/test/smoke.log || status=1; \
 	exit $$status
+
+# Synthesis of the full-size contiguous build with the RAM macros
+synth:
+	@echo "synth: synthesis of $(TOP), $(SYNTH_BUILD) build, into $(SYNTH_DIR)"
+	@$(MAKE) synth-netlist
+	@echo "synth: summary"
+	@cat $(SYNTH_DIR)/summary.txt
 
 format:
 	verible-verilog-format --inplace $(sort $(shell find rtl -name '*.sv'))
