@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run its tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+SKIP_LINKS = {"rtl", "build", ".git"}
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def prepare(row, work):
+    # Copy the RTL and link the rest of the tree
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for entry in ROOT.iterdir():
+        if entry.name not in SKIP_LINKS:
+            (work / entry.name).symlink_to(entry)
+
+    # Find the drawn line, which later edits may have moved
+    target = work / row["file"]
+    if not target.exists():
+        return False
+    lines = target.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def run_list(binary, test_list, log_dir, jobs):
+    command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs)]
+    result = subprocess.run(command, capture_output=True, text=True)
+    killers = []
+    for line in result.stdout.splitlines():
+        if line.startswith("FAIL ") and "time limit" not in line and "not found" not in line:
+            killers.append(line.split()[1].rstrip(":"))
+    return killers, result.stdout
+
+
+def run_mutant(row, options):
+    work = ROOT / "build/mutants" / row["id"]
+    if not prepare(row, work):
+        return row["id"], "line gone", ""
+
+    targets = [(options.binary_target, ROOT / options.test_list)]
+    if row["unit"] == "fill":
+        targets.append((options.fill_binary_target, ROOT / options.fill_test_list))
+
+    killers = []
+    for binary_target, test_list in targets:
+        build = subprocess.run(["make", "-C", str(work), "-f", str(ROOT / "Makefile"), binary_target],
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            (work / "build.log").write_text(build.stdout + build.stderr)
+            return row["id"], "does not build", ""
+        found, _ = run_list(work / binary_target, test_list, work / "logs", options.test_jobs)
+        killers.extend(found)
+        if killers:
+            break
+    if killers:
+        return row["id"], "killed", killers[0]
+    return row["id"], "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="", help="comma-separated units to run, default all in the CI list")
+    parser.add_argument("--binary-target", required=True)
+    parser.add_argument("--fill-binary-target", required=True)
+    parser.add_argument("--test-list", default="dv/mutants/kill_tests.txt")
+    parser.add_argument("--fill-test-list", default="dv/mutants/fill_kill_tests.txt")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    parser.add_argument("--test-jobs", type=int, default=4)
+    options = parser.parse_args()
+
+    rows = read_table(ROOT / options.table)
+    units = set(filter(None, options.units.split(",")))
+    rows = [row for row in rows if not units or row["unit"] in units]
+    waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
+    print(f"mutants: running {len(rows)} mutants, {options.jobs} at a time", flush=True)
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_mutant, row, options) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            mutant, outcome, killer = future.result()
+            results[mutant] = outcome
+            note = f" by {killer}" if killer else ""
+            print(f"{mutant}: {outcome}{note}", flush=True)
+
+    survivors = [m for m, outcome in results.items() if outcome == "survived" and m not in waived]
+    unusable = [m for m, outcome in results.items() if outcome in ("line gone", "does not build")]
+    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
+          f"{len(unusable)} unusable ({', '.join(sorted(unusable)) or 'none'})")
+    if unusable:
+        print("mutants: an unusable row must leave the table in a commit of its own", file=sys.stderr)
+    sys.exit(1 if survivors or unusable else 0)
+
+
+if __name__ == "__main__":
+    main()
