@@ -22,31 +22,146 @@ module lhj_ram_1p #(
     output logic [   WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] array_q [DEPTH];
-  logic [WIDTH-1:0] read_q;
-  logic [WIDTH-1:0] rdata_q;
+`ifdef LHJ_ASAP7_MACROS
+  // Arrays above this size map to macros
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Access the array
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (write_i) begin
-        for (int unsigned granule = 0; granule < GRANULES; granule++) begin
-          if (wmask_i[granule]) begin
-            array_q[addr_i][granule*GRANULE+:GRANULE] <= wdata_i[granule*GRANULE+:GRANULE];
-          end
+  if (USE_MACROS) begin : gen_macros
+
+    // Pick the macro
+    // The one-port macros have no write mask, so a granule must cover whole
+    // macro columns. Rows of 256 bits use the 64 x 256 macro, all others the
+    // 256 x 64 one.
+    localparam bit WIDE = (WIDTH % 256 == 0) && (GRANULES == 1 || GRANULE % 256 == 0);
+    localparam int unsigned MACRO_DEPTH = WIDE ? 64 : 256;
+    localparam int unsigned MACRO_WIDTH = WIDE ? 256 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMN_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned TILE_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+    localparam int unsigned PADDED_W = COLUMN_TILES * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [TILE_W-1:0] tile;
+    logic [COLUMN_TILES-1:0] column_write;
+    logic [PADDED_W-1:0] padded_wdata;
+    logic [ROW_TILES-1:0][PADDED_W-1:0] tile_rdata;
+    logic [PADDED_W-1:0] read_rdata;
+    logic read_valid_q;
+    logic [WIDTH-1:0] rdata_q;
+
+    if (GRANULES > 1 && GRANULE % MACRO_WIDTH != 0) begin : gen_mask_error
+      $error("lhj_ram_1p: granule of %0d bits splits a %0d-bit macro column", GRANULE, MACRO_WIDTH);
+    end
+
+    // Split the address
+    if (ROW_TILES > 1) begin : gen_tiled_addr
+      assign macro_addr = addr_i[MACRO_ADDR_W-1:0];
+      assign tile = TILE_W'(addr_i >> MACRO_ADDR_W);
+    end else begin : gen_single_addr
+      assign macro_addr = MACRO_ADDR_W'(addr_i);
+      assign tile = '0;
+    end
+
+    // Spread the granule mask over the columns
+    for (genvar column = 0; column < COLUMN_TILES; column++) begin : gen_column_write
+      assign column_write[column] = wmask_i[(column*MACRO_WIDTH)/GRANULE];
+    end
+
+    assign padded_wdata = PADDED_W'(wdata_i);
+
+    // Macro array
+    for (genvar row = 0; row < ROW_TILES; row++) begin : gen_row
+      for (genvar column = 0; column < COLUMN_TILES; column++) begin : gen_column
+        logic enable;
+
+        assign enable = req_i && (tile == TILE_W'(row)) && (!write_i || column_write[column]);
+
+        if (WIDE) begin : gen_wide
+          fakeram7_64x256 u_macro (
+              .clk   (clk_i),
+              .ce_in (enable),
+              .we_in (write_i),
+              .addr_in(macro_addr),
+              .wd_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out(tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : gen_narrow
+          fakeram_256x64 u_macro (
+              .clk   (clk_i),
+              .ce_in (enable),
+              .we_in (write_i),
+              .addr_in(macro_addr),
+              .wd_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out(tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
         end
-      end else begin
-        read_q <= array_q[addr_i];
       end
     end
-  end
 
-  // Register the output
-  always_ff @(posedge clk_i) begin
-    rdata_q <= read_q;
-  end
+    // Track the read in flight
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_valid_q <= 1'b0;
+      end else begin
+        read_valid_q <= req_i && !write_i;
+      end
+    end
 
-  assign rdata_o = rdata_q;
+    // Select the tile that was read
+    if (ROW_TILES > 1) begin : gen_tile_select
+      logic [TILE_W-1:0] read_tile_q;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !write_i) read_tile_q <= tile;
+      end
+
+      assign read_rdata = tile_rdata[read_tile_q];
+    end else begin : gen_single_tile
+      assign read_rdata = tile_rdata[0];
+    end
+
+    // Register the output
+    // The register loads only after a read, because the macro output is not
+    // defined after a write or an idle cycle and the unit expects the last
+    // read data to stay.
+    always_ff @(posedge clk_i) begin
+      if (read_valid_q) rdata_q <= read_rdata[WIDTH-1:0];
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : gen_flops
+    logic [WIDTH-1:0] array_q [DEPTH];
+    logic [WIDTH-1:0] read_q;
+    logic [WIDTH-1:0] rdata_q;
+
+    // Access the array
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (write_i) begin
+          for (int unsigned granule = 0; granule < GRANULES; granule++) begin
+            if (wmask_i[granule]) begin
+              array_q[addr_i][granule*GRANULE+:GRANULE] <= wdata_i[granule*GRANULE+:GRANULE];
+            end
+          end
+        end else begin
+          read_q <= array_q[addr_i];
+        end
+      end
+    end
+
+    // Register the output
+    always_ff @(posedge clk_i) begin
+      rdata_q <= read_q;
+    end
+
+    assign rdata_o = rdata_q;
+  end
 
   `LHJ_ASSERT_KNOWN(ReqKnown_A, 1'b1, req_i)
   `LHJ_ASSERT_KNOWN(AddrKnown_A, req_i, addr_i)
