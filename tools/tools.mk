@@ -24,3 +24,22 @@ $(SIM_BINARY): $(TB_SOURCES) $(RTL_FILES)
 	@mkdir -p $(SIM_DIR)
 	@echo "sim: building $@"
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) $(TB_VERILATOR_FLAGS) -Mdir $(SIM_DIR) -o lhj_tb $(TB_SOURCES)
+
+# Synthesis
+# The script takes its settings from the environment. A constraint that the
+# tool cannot apply is only a warning (SDC-002), so any SDC warning in the log
+# fails the step as well.
+SYNTH_TOOL := gatesyn
+SYNTH_ENV = SYNTH_TOP='$(TOP)' SYNTH_FILELIST='$(FILELIST)' SYNTH_DIR='$(SYNTH_DIR)' \
+  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
+  SYNTH_MACROS='$(SYNTH_MACROS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+  SYNTH_DEFINES='$(SYNTH_DEFINES)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_THREADS='$(JOBS)' \
+  SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)'
+
+synth-netlist:
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/run.json $(SYNTH_DIR)/summary.txt
+	$(SYNTH_ENV) $(SYNTH_TOOL) --no-guess --run-record $(SYNTH_DIR)/run.json tools/synth.tcl 2>&1 \
+	  | tee $(SYNTH_DIR)/synth.log
+	@if grep -q '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log; then \
+	  echo "synth: constraints were not applied, see $(SYNTH_DIR)/synth.log" >&2; exit 1; fi

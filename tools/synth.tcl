@@ -1,0 +1,136 @@
+# Top-level synthesis
+
+# Read the settings passed by the make rule
+proc setting {name} {
+  global env
+  if {![info exists env($name)] || $env($name) eq ""} {
+    puts stderr "synth: $name is not set"
+    exit 1
+  }
+  return $env($name)
+}
+
+set top [setting SYNTH_TOP]
+set file_list [setting SYNTH_FILELIST]
+set out_dir [setting SYNTH_DIR]
+set sdc [setting SYNTH_SDC]
+set cell_libs [setting SYNTH_CELL_LIBS]
+set macro_libs [setting SYNTH_MACRO_LIBS]
+set macros [setting SYNTH_MACROS]
+set lefs [setting SYNTH_LEFS]
+set dont_use [setting SYNTH_DONT_USE]
+set defines [setting SYNTH_DEFINES]
+set parameters [setting SYNTH_PARAMETERS]
+set threads [setting SYNTH_THREADS]
+set flop_array_bits [setting SYNTH_FLOP_ARRAY_BITS]
+
+# Split a file list into include folders and sources
+set includes {}
+set sources {}
+set list_handle [open $file_list r]
+foreach line [split [read $list_handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} continue
+  if {[string match "+incdir+*" $line]} {
+    foreach folder [split [string range $line 8 end] "+"] {
+      if {$folder ne ""} { lappend includes $folder }
+    }
+  } else {
+    lappend sources $line
+  }
+}
+close $list_handle
+
+# Libraries
+# The cell libraries come first because the first library sets the units, and
+# the macro libraries are in nanoseconds.
+puts "synth: reading [llength $cell_libs] cell and [llength $macro_libs] macro libraries"
+set_thread_count $threads
+read_liberty -dont_use $dont_use {*}$cell_libs
+read_liberty {*}$macro_libs
+read_lef {*}$lefs
+
+# Sources
+set rtl_options [list -top $top]
+foreach folder $includes { lappend rtl_options -include $folder }
+foreach name $defines { lappend rtl_options -define $name }
+foreach value $parameters { lappend rtl_options -parameter $value }
+puts "synth: reading [llength $sources] sources of $top ($parameters)"
+read_rtl {*}$rtl_options {*}$sources
+
+# Design rules
+# Registers keep their polarity so that the netlist can be proved against the
+# RTL later.
+set_reset_inputs rst_ni
+set_memory_limit $flop_array_bits
+set_design_rules -same_polarity
+
+# Constraints and build
+read_sdc $sdc
+puts "synth: building the netlist"
+synthesize -stages $out_dir/stages
+
+# Netlist and reports
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_checks -path_count 200000 -slack_max 0 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 40 > $out_dir/paths.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/design_rules.rpt
+
+# Worst path of each failing register group
+# Endpoints are grouped by register name without bit indexes, so that each
+# group names one pipeline stage of a unit.
+set groups {}
+set failing 0
+set endpoint_handle [open $out_dir/endpoints.rpt r]
+foreach line [split [read $endpoint_handle] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> endpoint slack]} continue
+  incr failing
+  regsub -all {\[[0-9]+\]} [lindex [split $endpoint "\$"] 0] {[*]} group
+  if {![dict exists $groups $group]} { dict set groups $group $endpoint }
+}
+close $endpoint_handle
+set group_report $out_dir/groups.rpt
+set group_handle [open $group_report w]
+puts $group_handle "Failing endpoints: $failing in [dict size $groups] register groups"
+close $group_handle
+set group_index 0
+dict for {group endpoint} $groups {
+  if {[incr group_index] > 20} break
+  set group_handle [open $group_report a]
+  puts $group_handle "\nGroup $group_index: $group"
+  close $group_handle
+  report_checks -to $endpoint >> $group_report
+}
+
+# Summary
+set cells [get_cells -hierarchical *]
+set macro_count 0
+set macro_lines {}
+foreach macro $macros {
+  set count [llength [get_cells -hierarchical -quiet -filter "ref_name == $macro" *]]
+  incr macro_count $count
+  lappend macro_lines [format "%-30s %d" "macros $macro" $count]
+}
+set flops [expr {[llength [all_registers -cells]] - $macro_count}]
+set estimate_slack "none"
+set estimate_handle [open $out_dir/estimate.rpt r]
+regexp {slack (-?[0-9.]+)} [read $estimate_handle] -> estimate_slack
+close $estimate_handle
+
+set lines {}
+lappend lines [format "%-30s %s" "clock period (ps)" [get_property [get_clocks clk] period]]
+lappend lines [format "%-30s %.1f" "worst setup slack (ps)" [worst_slack -max]]
+lappend lines [format "%-30s %.1f" "total negative slack (ps)" [total_negative_slack -max]]
+lappend lines [format "%-30s %d" "failing endpoints" $failing]
+lappend lines [format "%-30s %s" "estimated slack, layout (ps)" $estimate_slack]
+lappend lines [format "%-30s %d" "cells, macros included" [llength $cells]]
+lappend lines [format "%-30s %d" "flip-flops" $flops]
+lappend lines {*}$macro_lines
+set summary_handle [open $out_dir/summary.txt w]
+puts $summary_handle [join $lines "\n"]
+close $summary_handle
+puts [join $lines "\n"]
