@@ -80,11 +80,15 @@ module lhj_fill
   logic [BANKS-1:0] grant;
   logic [BANKS-1:0] line_read;
   logic [ROW_W-1:0] line_read_row;
+  logic line_read_head;
+  logic [ROW_W-1:0] line_read_index;
   logic [BANKS-1:0][SLOTS-1:0][LANE_W-1:0] line_rdata;
   logic [BANKS-1:0] event_valid;
   logic [BANKS-1:0] event_ready;
   line_event_t [BANKS-1:0] bank_event;
+  logic [BANKS-1:0][ROWS-1:0] bank_held;
   logic [BANKS-1:0][ROWS-1:0] bank_nonempty;
+  logic [ROWS-1:0][BANKS-1:0] held_by_part;
   logic [ROWS-1:0][BANKS-1:0] nonempty_by_part;
   logic [BANKS-1:0] drain_read;
   logic [ROW_W-1:0] drain_read_index;
@@ -165,7 +169,6 @@ module lhj_fill
     state_write = '0;
     state_write_index = clear_row_q;
     state_write_data = '0;
-    state_write_data.head = 1'b1;
     if (clear_busy_q) begin
       state_write = '1;
     end else if (init_valid_q) begin
@@ -216,10 +219,13 @@ module lhj_fill
         .grant_i            (grant[bank]),
         .line_read_i        (line_read[bank]),
         .line_read_row_i    (line_read_row),
+        .line_read_head_i   (line_read_head),
+        .line_read_index_i  (line_read_index),
         .line_rdata_o       (line_rdata[bank]),
         .event_valid_o      (event_valid[bank]),
         .event_ready_i      (event_ready[bank]),
         .event_o            (bank_event[bank]),
+        .held_o             (bank_held[bank]),
         .nonempty_o         (bank_nonempty[bank]),
         .busy_o             (bank_busy[bank])
     );
@@ -243,10 +249,11 @@ module lhj_fill
     end
   end
 
-  // Order the non-empty bits by partition
+  // Order the held and non-empty bits by partition
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        held_by_part[row][bank] = bank_held[bank][row];
         nonempty_by_part[row][bank] = bank_nonempty[bank][row];
       end
     end
@@ -264,6 +271,7 @@ module lhj_fill
       .part_bits_i       (cfg_i.part_bits),
       .ring_shift_i      (ring_shift_q),
       .ring_mask_i       (ring_mask_q),
+      .held_i            (PARTS'(held_by_part)),
       .nonempty_i        (PARTS'(nonempty_by_part)),
       .state_read_o      (drain_read),
       .state_read_index_o(drain_read_index),
@@ -289,6 +297,8 @@ module lhj_fill
       .grant_o      (grant),
       .read_o       (line_read),
       .read_row_o   (line_read_row),
+      .read_head_o  (line_read_head),
+      .read_index_o (line_read_index),
       .rdata_i      (line_rdata),
       .line_valid_o (line_valid_o),
       .line_ready_i (line_ready_i),
@@ -323,6 +333,7 @@ module lhj_fill
   `LHJ_ASSERT_HANDSHAKE(SlotInitHandshake_A, slot_init_valid_i, slot_init_ready_o, slot_init_i)
   `LHJ_ASSERT(SlotInitInPrefix_A, slot_init_valid_i && !drop |-> phase_i == PHASE_PREFIX)
   `LHJ_ASSERT(OneStateWriteSource_A, !(clear_busy_q && init_valid_q))
+  `LHJ_ASSERT(HeadsDrained_A, drain_done_q |-> held_by_part == '0)
   `LHJ_ASSERT(DrainAfterScatter_A, drain_read != '0 |-> !dispatch_busy && bank_busy == '0)
   `LHJ_ASSERT(
       BitsInRange_A,

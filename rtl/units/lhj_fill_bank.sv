@@ -39,6 +39,8 @@ module lhj_fill_bank
     input  logic                         grant_i,
     input  logic                         line_read_i,
     input  logic [ROW_W-1:0]             line_read_row_i,
+    input  logic                         line_read_head_i,
+    input  logic [ROW_W-1:0]             line_read_index_i,
     output logic [SLOTS-1:0][LANE_W-1:0] line_rdata_o,
 
     // Completed lines
@@ -46,6 +48,7 @@ module lhj_fill_bank
     input  logic        event_ready_i,
     output line_event_t event_o,
 
+    output logic [ROWS-1:0] held_o,
     output logic [ROWS-1:0] nonempty_o,
     output logic            busy_o
 );
@@ -85,9 +88,15 @@ module lhj_fill_bank
   logic bypass;
   fill_state_t state;
   logic [ROW_W-1:0] row;
+  logic [SLOT_W-1:0] line_first;
+  logic wraps;
+  logic skip_held;
   logic [ROW_W-1:0] buffer_next;
+  logic next_same;
+  logic next_pending;
   logic [SLOT_W:0] line_end;
   logic completes;
+  logic hold;
   logic crosses;
   logic split;
   logic spill;
@@ -102,7 +111,9 @@ module lhj_fill_bank
   logic [ROWS-1:0] pending_q;
   logic [ROWS-1:0] pending_view;
   logic [ROWS-1:0] pending_successor;
+  logic [ROWS-1:0] pending_second;
   logic [ROWS-1:0] nonempty_q;
+  logic [ROWS-1:0] held_q;
 
   // Write stage
   logic e2_valid_q;
@@ -114,6 +125,7 @@ module lhj_fill_bank
   logic [SLOTS-1:0] e2_spill_q;
   logic [SLOTS-1:0][LANE_W-1:0] e2_data_q;
   logic e2_complete_q;
+  logic e2_hold_q;
   logic e2_nonempty_q;
   line_event_t e2_event_q;
 
@@ -168,12 +180,21 @@ module lhj_fill_bank
 
   // Place the entry in its line
   assign row = head_base | (state.buffer[ROW_W-1:0] & ring_mask_i);
-  assign buffer_next = (state.buffer[ROW_W-1:0] + 1'b1) & ring_mask_i;
+  assign line_first = state.held ? '0 : state.line_start;
   assign line_end = {1'b0, state.next_slot} + (SLOT_W + 1)'(head_entry.last_word) + 1'b1;
   assign completes = line_end[SLOT_W];
   assign crosses = completes && (line_end[SLOT_W-1:0] != '0);
 
+  // Hold a completed head line when the ring has another buffer
+  assign hold = completes && !state.held && (state.line_start != '0) && (ring_mask_i != '0);
+
+  // Step the ring past buffer 0 while it holds the head
+  assign wraps = ((state.buffer[ROW_W-1:0] & ring_mask_i) == ring_mask_i);
+  assign skip_held = state.held && wraps;
+  assign buffer_next = ((state.buffer[ROW_W-1:0] + 1'b1) & ring_mask_i) | ROW_W'(skip_held);
+
   // Add the line completing in the write stage to the pending view
+  // A held head line is never pending, because it leaves only in the drain.
   always_comb begin
     pending_view = pending_q;
     if (e2_valid_q && e2_complete_q) pending_view[e2_row_q] = 1'b1;
@@ -193,8 +214,22 @@ module lhj_fill_bank
     end
   end
 
+  // Index the pending bit of ring buffer 1 by the current row, for a ring that skips buffer 0
+  always_comb begin
+    pending_second = '0;
+    for (int unsigned index = 0; index < ROWS; index++) begin
+      for (int unsigned shift = 1; shift <= ROW_W; shift++) begin
+        if (ring_shift_i == RING_SHIFT_W'(shift)) begin
+          pending_second[index] = pending_view[ROW_W'((index>>shift<<shift)|1)];
+        end
+      end
+    end
+  end
+
   // Split at the line end when the next buffer is the same or pending
-  assign split = crosses && ((ring_mask_i == '0) || pending_successor[row]);
+  assign next_same = (ring_mask_i == '0) || (state.held && (ring_mask_i == ROW_W'(1)));
+  assign next_pending = skip_held ? pending_second[row] : pending_successor[row];
+  assign split = crosses && (next_same || next_pending);
   assign spill = crosses && !split;
   assign event_room = (32'(event_count) + 32'(e2_valid_q && e2_complete_q)) < EVENT_DEPTH;
   assign go = head_ready && !grant_i && !pending_view[row] && (!completes || event_room);
@@ -214,8 +249,8 @@ module lhj_fill_bank
     state_next.next_slot = split ? '0 : line_end[SLOT_W-1:0];
     if (completes) begin
       state_next.buffer = FILL_ROW_W'(buffer_next);
-      state_next.line_start = '0;
-      state_next.head = 1'b0;
+      state_next.line_start = (state.held || hold) ? state.line_start : '0;
+      state_next.held = state.held || hold;
     end
   end
 
@@ -313,13 +348,14 @@ module lhj_fill_bank
       e2_row_next_q <= head_base | buffer_next;
       e2_write_q <= first_columns | spill_columns;
       e2_spill_q <= spill_columns;
-      e2_complete_q <= completes;
-      e2_nonempty_q <= (state_next.next_slot != state_next.line_start);
+      e2_complete_q <= completes && !hold;
+      e2_hold_q <= hold;
+      e2_nonempty_q <= (state_next.next_slot != (state_next.held ? '0 : state_next.line_start));
       e2_event_q.part <= head_entry.part;
       e2_event_q.row <= FILL_ROW_W'(row);
-      e2_event_q.first_slot <= state.line_start;
+      e2_event_q.first_slot <= line_first;
       e2_event_q.last_slot <= SLOT_W'(SLOTS - 1);
-      e2_event_q.head <= state.head;
+      e2_event_q.head <= 1'b0;
       for (int unsigned column = 0; column < SLOTS; column++) begin
         e2_data_q[column] <= head_entry.data[WORD_INDEX_W'(column-state.next_slot)];
       end
@@ -343,21 +379,26 @@ module lhj_fill_bank
     );
   end
 
-  // Track pending and non-empty buffers
+  // Track pending buffers, held heads and non-empty partitions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q  <= '0;
       nonempty_q <= '0;
+      held_q     <= '0;
     end else if (flush_i) begin
       pending_q  <= '0;
       nonempty_q <= '0;
+      held_q     <= '0;
     end else begin
       if (line_read_i) pending_q[line_read_row_i] <= 1'b0;
       if (e2_valid_q && e2_complete_q) pending_q[e2_row_q] <= 1'b1;
       if (e2_valid_q) nonempty_q[e2_index_q] <= e2_nonempty_q;
+      if (line_read_i && line_read_head_i) held_q[line_read_index_i] <= 1'b0;
+      if (e2_valid_q && e2_hold_q) held_q[e2_index_q] <= 1'b1;
     end
   end
 
+  assign held_o = held_q;
   assign nonempty_o = nonempty_q;
 
   lhj_fifo #(
@@ -378,9 +419,23 @@ module lhj_fill_bank
 
   assign busy_o = (queue_count_o != '0) || (window_count_q != '0) || e2_valid_q;
 
+`ifndef SYNTHESIS
+  // Tell whether a row is the held head buffer of its partition
+  function automatic logic held_row(logic [ROW_W-1:0] row_index);
+    return held_q[row_index>>ring_shift_i] && ((row_index & ring_mask_i) == '0);
+  endfunction
+`endif
+
   `LHJ_ASSERT(NoWriteToPendingRow_A,
               e2_valid_q && (e2_write_q & ~e2_spill_q) != '0 |-> !pending_q[e2_row_q])
   `LHJ_ASSERT(NoSpillToPendingRow_A, e2_valid_q && e2_spill_q != '0 |-> !pending_q[e2_row_next_q])
+  `LHJ_ASSERT(NoWriteToHeldRow_A, e2_valid_q && (e2_write_q & ~e2_spill_q) != '0 |-> !held_row(
+                                  e2_row_q))
+  `LHJ_ASSERT(NoSpillToHeldRow_A, e2_valid_q && e2_spill_q != '0 |-> !held_row(e2_row_next_q))
+  `LHJ_ASSERT(HoldInFirstBuffer_A, e2_valid_q && e2_hold_q |-> (e2_row_q & ring_mask_i) == '0)
+  `LHJ_ASSERT(HoldOnce_A, e2_valid_q && e2_hold_q |-> !held_q[e2_index_q])
+  `LHJ_ASSERT(HeldReadOnce_A, line_read_i && line_read_head_i |-> held_q[line_read_index_i])
+  `LHJ_ASSERT(HeldRowRead_A, line_read_i && line_read_head_i |-> held_row(line_read_row_i))
   `LHJ_ASSERT(SpillToOtherRow_A, e2_valid_q && e2_spill_q != '0 |-> e2_row_next_q != e2_row_q)
   `LHJ_ASSERT(OneWritePerColumn_A, go |-> (first_columns & spill_columns) == '0)
   `LHJ_ASSERT(ReadOrWrite_A, !(line_read_i && e2_valid_q))

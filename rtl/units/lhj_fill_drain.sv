@@ -22,7 +22,8 @@ module lhj_fill_drain
     input logic [RING_SHIFT_W-1:0] ring_shift_i,
     input logic [       ROW_W-1:0] ring_mask_i,
 
-    // Partitions with a partial line, in index order
+    // Partitions with a held head or a partial line, in index order
+    input logic [PARTS-1:0] held_i,
     input logic [PARTS-1:0] nonempty_i,
 
     // Fill state reads
@@ -30,7 +31,7 @@ module lhj_fill_drain
     output logic        [ROW_W-1:0] state_read_index_o,
     input  fill_state_t [BANKS-1:0] state_rdata_i,
 
-    // Partial lines
+    // Held heads and partial lines
     output logic        event_valid_o,
     input  logic        event_ready_i,
     output line_event_t event_o,
@@ -48,14 +49,17 @@ module lhj_fill_drain
   // Walk
   logic walking_q;
   logic loaded_q;
-  logic [CHUNK-1:0] word_q;
+  logic [CHUNK-1:0] held_word_q;
+  logic [CHUNK-1:0] nonempty_word_q;
+  logic [CHUNK-1:0] word;
   logic [CHUNK_INDEX_W-1:0] word_chunk_q;
   logic [CHUNK_INDEX_W:0] next_chunk_q;
   logic [CHUNK_INDEX_W:0] chunk_limit;
-  logic [CHUNKS-1:0][CHUNK-1:0] chunks;
-  logic [CHUNK-1:0] chunk_word;
+  logic [CHUNKS-1:0][CHUNK-1:0] held_chunks;
+  logic [CHUNKS-1:0][CHUNK-1:0] nonempty_chunks;
   logic found;
   logic [CHUNK_W-1:0] found_index;
+  logic found_head;
   logic credit;
   logic load;
   logic issue;
@@ -63,9 +67,13 @@ module lhj_fill_drain
   // State read, two cycles of RAM latency
   logic [STAGES-1:0] stage_valid_q;
   logic [STAGES-1:0][PART_W-1:0] stage_part_q;
+  logic [STAGES-1:0] stage_head_q;
   logic [PART_W-1:0] part;
+  logic head;
   logic [ROW_W-1:0] part_index;
+  logic [ROW_W-1:0] base;
   logic [ROW_W-1:0] row;
+  logic [SLOT_W-1:0] line_first;
   fill_state_t state;
   line_event_t partial;
 
@@ -81,24 +89,28 @@ module lhj_fill_drain
     if (32'(chunk_limit) > CHUNKS) chunk_limit = (CHUNK_INDEX_W + 1)'(CHUNKS);
   end
 
-  assign chunks = nonempty_i;
-  assign chunk_word = chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
+  assign held_chunks = held_i;
+  assign nonempty_chunks = nonempty_i;
+  assign word = held_word_q | nonempty_word_q;
 
-  // Find the lowest non-empty partition of the word
+  // Find the lowest partition of the word with a line left
   always_comb begin
     found = 1'b0;
     found_index = '0;
     for (int index = CHUNK - 1; index >= 0; index--) begin
-      if (word_q[index]) begin
+      if (word[index]) begin
         found = 1'b1;
         found_index = CHUNK_W'(index);
       end
     end
   end
 
+  // Send the held head of a partition ahead of its partial line
+  assign found_head = held_word_q[found_index];
+
   assign credit = (32'(fifo_count) + 32'($countones(stage_valid_q))) < DRAIN_DEPTH;
-  assign load   = walking_q && (!loaded_q || !found);
-  assign issue  = walking_q && loaded_q && found && credit;
+  assign load = walking_q && (!loaded_q || !found);
+  assign issue = walking_q && loaded_q && found && credit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,17 +140,21 @@ module lhj_fill_drain
     end
   end
 
-  // Load a chunk or clear the partition just issued
+  // Load a chunk or clear the line just issued
   always_ff @(posedge clk_i) begin
     if (load) begin
-      word_q <= chunk_word;
+      held_word_q <= held_chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
+      nonempty_word_q <= nonempty_chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
       word_chunk_q <= next_chunk_q[CHUNK_INDEX_W-1:0];
     end else if (issue) begin
-      word_q[found_index] <= 1'b0;
+      held_word_q[found_index] <= 1'b0;
+      if (!found_head) nonempty_word_q[found_index] <= 1'b0;
     end
     stage_part_q[0] <= PART_W'(word_chunk_q) << CHUNK_W | PART_W'(found_index);
+    stage_head_q[0] <= found_head;
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       stage_part_q[stage] <= stage_part_q[stage-1];
+      stage_head_q[stage] <= stage_head_q[stage-1];
     end
   end
 
@@ -150,19 +166,22 @@ module lhj_fill_drain
 
   assign state_read_index_o = stage_part_q[0][BANK_W+:ROW_W];
 
-  // Turn the state into a partial line
+  // Turn the state into a held head line or a partial line
   assign part = stage_part_q[STAGES-1];
+  assign head = stage_head_q[STAGES-1];
   assign part_index = part[BANK_W+:ROW_W];
   assign state = state_rdata_i[part[BANK_W-1:0]];
 
-  assign row = (part_index << ring_shift_i) | (state.buffer[ROW_W-1:0] & ring_mask_i);
+  assign base = part_index << ring_shift_i;
+  assign row = head ? base : base | (state.buffer[ROW_W-1:0] & ring_mask_i);
+  assign line_first = state.held ? '0 : state.line_start;
 
   always_comb begin
     partial.part = part;
     partial.row = FILL_ROW_W'(row);
-    partial.first_slot = state.line_start;
-    partial.last_slot = state.next_slot - 1'b1;
-    partial.head = state.head;
+    partial.first_slot = head ? state.line_start : line_first;
+    partial.last_slot = head ? SLOT_W'(SLOTS - 1) : state.next_slot - 1'b1;
+    partial.head = head;
   end
 
   lhj_fifo #(
@@ -184,7 +203,9 @@ module lhj_fill_drain
   assign busy_o = walking_q || (stage_valid_q != '0) || event_valid_o;
 
   `LHJ_ASSERT(PartialFits_A, stage_valid_q[STAGES-1] |-> fifo_in_ready)
-  `LHJ_ASSERT(NeverEmptyLine_A, stage_valid_q[STAGES-1] |-> state.next_slot > state.line_start)
+  `LHJ_ASSERT(NeverEmptyLine_A, stage_valid_q[STAGES-1] && !head |-> state.next_slot > line_first)
+  `LHJ_ASSERT(HeadIsHeld_A,
+              stage_valid_q[STAGES-1] && head |-> state.held && state.line_start != '0)
   `LHJ_ASSERT(NoStartWhileWalking_A, start_i |-> !busy_o)
 
 endmodule

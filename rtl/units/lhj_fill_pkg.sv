@@ -9,11 +9,13 @@ package lhj_fill_pkg;
   localparam int unsigned WORD_INDEX_W = $clog2(LANES);
 
   // Fill state of one partition
+  // Once the head line is held in ring buffer 0, the current line starts at slot 0 and
+  // line_start keeps the first slot of the head line instead.
   typedef struct packed {
     logic [FILL_ROW_W-1:0] buffer;
     logic [SLOT_W-1:0]     next_slot;
     logic [SLOT_W-1:0]     line_start;
-    logic                  head;
+    logic                  held;
   } fill_state_t;
 
   // Lanes of one partition merged from one beat

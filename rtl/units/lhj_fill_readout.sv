@@ -28,6 +28,8 @@ module lhj_fill_readout
     output logic [BANKS-1:0]                        grant_o,
     output logic [BANKS-1:0]                        read_o,
     output logic [ROW_W-1:0]                        read_row_o,
+    output logic                                    read_head_o,
+    output logic [ROW_W-1:0]                        read_index_o,
     input  logic [BANKS-1:0][SLOTS-1:0][LANE_W-1:0] rdata_i,
 
     // Lines to flush
@@ -112,7 +114,9 @@ module lhj_fill_readout
     read_o[stage_event_q[1].part[BANK_W-1:0]] = stage_valid_q[1];
   end
 
-  assign read_row_o = stage_event_q[1].row[ROW_W-1:0];
+  assign read_row_o   = stage_event_q[1].row[ROW_W-1:0];
+  assign read_head_o  = stage_event_q[1].head;
+  assign read_index_o = stage_event_q[1].part[BANK_W+:ROW_W];
 
   // Join the event with its data
   always_comb begin
@@ -143,6 +147,10 @@ module lhj_fill_readout
 
   `LHJ_ASSERT(OutFits_A, stage_valid_q[STAGES-1] |-> out_in_ready)
   `LHJ_ASSERT(LineSlotOrder_A, line_valid_o |-> line_o.first_slot <= line_o.last_slot)
+  `LHJ_ASSERT(HeadOnlyFromDrain_A, take_bank |-> !event_i[pick_bank].head)
+  `LHJ_ASSERT(
+      HeadIsWholeTail_A,
+      line_valid_o && line_o.head |-> line_o.first_slot != '0 && line_o.last_slot == SLOT_W'(SLOTS - 1))
   // Check handshakes, which a flush may cut short
   `LHJ_ASSERT(LineHandshake_A,
               line_valid_o && !line_ready_i && !flush_i |=> line_valid_o && $stable(line_o))

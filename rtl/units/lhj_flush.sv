@@ -85,6 +85,10 @@ module lhj_flush
   halves_t stage_halves_q[STAGE_DEPTH];
   logic [LINE_ADDR_W-1:0] stage_addr_q[STAGE_DEPTH];
   logic [STAGE_DEPTH-1:0] stage_has_addr_q;
+  logic [STAGE_DEPTH-1:0] stage_line_q;
+  logic [STAGE_DEPTH-1:0] stage_complete_q;
+  logic [STAGE_DEPTH-1:0] stage_joins_q;
+  logic [STAGE_DEPTH-1:0] stage_void_q;
   stage_ptr_t stage_write_q;
   stage_ptr_t aw_read_q;
   stage_ptr_t w_read_q;
@@ -101,6 +105,7 @@ module lhj_flush
   logic [LINE_W-1:0] stage_in_data;
   logic [LINE_BYTES-1:0] stage_in_strb;
   halves_t stage_in_halves;
+  logic stage_in_complete;
   addr_req_t line_req;
 
   // Address requests and responses
@@ -112,6 +117,17 @@ module lhj_flush
   logic rsp_take;
   logic pending_valid;
   stage_index_t pending_index;
+  stage_index_t previous_index;
+  logic rsp_joins;
+
+  // Drain merge
+  logic merge_phase;
+  stage_index_t next_entry;
+  logic next_present;
+  logic next_known;
+  logic merge;
+  logic aw_hold;
+  logic [LINE_BYTES-1:0] merged_strb;
 
   // Write credits
   logic [ID_COUNT-1:0] id_free_q;
@@ -136,6 +152,7 @@ module lhj_flush
   stage_index_t w_entry;
   halves_t w_halves;
   logic w_pending;
+  logic w_skip;
   logic w_load;
   logic w_half;
   logic w_last_beat;
@@ -200,11 +217,13 @@ module lhj_flush
       for (int unsigned byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
         stage_in_strb[byte_index] = line_slots[byte_index/LANE_BYTES];
       end
-      stage_in_halves = {line_i.last_slot[SLOT_W-1], !line_i.first_slot[SLOT_W-1]};
+      stage_in_halves   = {line_i.last_slot[SLOT_W-1], !line_i.first_slot[SLOT_W-1]};
+      stage_in_complete = (line_i.first_slot == '0) && (line_i.last_slot == SLOT_W'(SLOTS - 1));
     end else begin
-      stage_in_data   = meta_wr_i.data;
-      stage_in_strb   = meta_wr_i.strb;
+      stage_in_data = meta_wr_i.data;
+      stage_in_strb = meta_wr_i.strb;
       stage_in_halves = {|meta_wr_i.strb[LINE_BYTES-1:STRB_W], |meta_wr_i.strb[STRB_W-1:0]};
+      stage_in_complete = &meta_wr_i.strb;
     end
   end
 
@@ -215,12 +234,22 @@ module lhj_flush
   assign line_req.tuples = 4'(line_slot_count >> tuple_log2_lanes(cfg_i.tuple_size));
   assign line_req.head = line_i.head;
 
-  // Write staged data
+  // Write staged data, and fold a merged piece into the piece after it
+  // The two writes never meet in one entry, because the merge target is already staged.
   always_ff @(posedge clk_i) begin
     if (stage_push) begin
       stage_data_q[stage_write_q[STAGE_W-1:0]]   <= stage_in_data;
       stage_strb_q[stage_write_q[STAGE_W-1:0]]   <= stage_in_strb;
       stage_halves_q[stage_write_q[STAGE_W-1:0]] <= stage_in_halves;
+    end
+    if (merge) begin
+      for (int unsigned byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+        if (stage_strb_q[aw_entry][byte_index]) begin
+          stage_data_q[next_entry][byte_index*8+:8] <= stage_data_q[aw_entry][byte_index*8+:8];
+        end
+      end
+      stage_strb_q[next_entry]   <= merged_strb;
+      stage_halves_q[next_entry] <= stage_halves_q[next_entry] | aw_halves;
     end
   end
 
@@ -263,6 +292,11 @@ module lhj_flush
   assign rsp_fire = addr_rsp_valid_i && addr_rsp_ready_o;
   assign rsp_take = rsp_fire && !aborting;
 
+  // Compare each line address with the piece staged before it
+  assign previous_index = pending_index - 1'b1;
+  assign rsp_joins = stage_line_q[previous_index]
+      && (addr_rsp_i[ADDR_W-1:LINE_ADDR_LSB] == stage_addr_q[previous_index]);
+
   // Store addresses
   always_ff @(posedge clk_i) begin
     if (stage_meta) begin
@@ -287,7 +321,21 @@ module lhj_flush
   assign aw_entry = aw_read_q[STAGE_W-1:0];
   assign aw_halves = stage_halves_q[aw_entry];
   assign aw_pending = (aw_read_q != stage_write_q) && stage_has_addr_q[aw_entry];
-  assign aw_load = aw_pending && (|id_group_any) && (!aw_valid_q || m_axi_awready_i) && !aborting;
+
+  // Merge a drain piece into the next one when both have the same line address
+  // A partial piece waits for the next address. It goes alone once that address differs, or in
+  // PHASE_SETTLE once no piece follows, because fill has sent its last line by then.
+  assign merge_phase = phase_i inside {PHASE_DRAIN, PHASE_SETTLE};
+  assign next_entry = aw_entry + 1'b1;
+  assign next_present = (stage_ptr_t'(aw_read_q + 1'b1) != stage_write_q);
+  assign next_known = next_present && stage_has_addr_q[next_entry];
+  assign merge = aw_pending && next_known && stage_line_q[aw_entry] && stage_line_q[next_entry]
+      && stage_joins_q[next_entry] && !aborting;
+  assign aw_hold = merge_phase && stage_line_q[aw_entry] && !stage_complete_q[aw_entry]
+      && !next_known && (next_present || (phase_i != PHASE_SETTLE));
+  assign merged_strb = stage_strb_q[aw_entry] | stage_strb_q[next_entry];
+  assign aw_load = aw_pending && !merge && !aw_hold && (|id_group_any)
+      && (!aw_valid_q || m_axi_awready_i) && !aborting;
 
   // Send the beats of presented AWs in order
   // W beats start once their AW is presented rather than accepted, because a subordinate may wait
@@ -295,7 +343,8 @@ module lhj_flush
   assign w_entry = w_read_q[STAGE_W-1:0];
   assign w_halves = stage_halves_q[w_entry];
   assign w_pending = (w_read_q != aw_read_q);
-  assign w_load = w_pending && (!w_valid_q || m_axi_wready_i);
+  assign w_skip = w_pending && stage_void_q[w_entry];
+  assign w_load = w_pending && !stage_void_q[w_entry] && (!w_valid_q || m_axi_wready_i);
   assign w_half = w_beat_q || (w_halves == 2'b10);
   assign w_last_beat = w_beat_q || (w_halves != 2'b11);
 
@@ -307,13 +356,20 @@ module lhj_flush
       w_read_q <= '0;
       w_beat_q <= 1'b0;
       stage_has_addr_q <= '0;
+      stage_line_q <= '0;
+      stage_complete_q <= '0;
+      stage_joins_q <= '0;
+      stage_void_q <= '0;
     end else begin
       if (aborting) stage_write_q <= aw_read_q;
       else if (stage_push) stage_write_q <= stage_write_q + 1'b1;
 
-      if (aw_load) aw_read_q <= aw_read_q + 1'b1;
+      if (aw_load || merge) aw_read_q <= aw_read_q + 1'b1;
 
-      if (w_load) begin
+      // Step over merged entries without a beat
+      if (w_skip) begin
+        w_read_q <= w_read_q + 1'b1;
+      end else if (w_load) begin
         w_beat_q <= !w_last_beat;
         if (w_last_beat) w_read_q <= w_read_q + 1'b1;
       end
@@ -322,9 +378,22 @@ module lhj_flush
       if (aborting) begin
         stage_has_addr_q <= '0;
       end else begin
-        if (aw_load) stage_has_addr_q[aw_entry] <= 1'b0;
+        if (aw_load || merge) stage_has_addr_q[aw_entry] <= 1'b0;
         if (stage_meta) stage_has_addr_q[stage_write_q[STAGE_W-1:0]] <= 1'b1;
         if (rsp_take) stage_has_addr_q[pending_index] <= 1'b1;
+      end
+
+      // Describe each entry for the merge
+      if (stage_push) begin
+        stage_line_q[stage_write_q[STAGE_W-1:0]] <= stage_line;
+        stage_complete_q[stage_write_q[STAGE_W-1:0]] <= stage_in_complete;
+        stage_joins_q[stage_write_q[STAGE_W-1:0]] <= 1'b0;
+        stage_void_q[stage_write_q[STAGE_W-1:0]] <= 1'b0;
+      end
+      if (rsp_take) stage_joins_q[pending_index] <= rsp_joins;
+      if (merge) begin
+        stage_void_q[aw_entry] <= 1'b1;
+        stage_complete_q[next_entry] <= &merged_strb;
       end
     end
   end
@@ -482,10 +551,21 @@ module lhj_flush
   `LHJ_ASSERT(WNotPastAw_A,
               stage_ptr_t'(aw_read_q - w_read_q) <= stage_ptr_t'(stage_write_q - w_read_q))
 
+  // Check the drain merge
+  `LHJ_ASSERT(MergeDisjoint_A, merge |-> (stage_strb_q[aw_entry] & stage_strb_q[next_entry]) == '0)
+  `LHJ_ASSERT(MergeSameLine_A, merge |-> stage_addr_q[aw_entry] == stage_addr_q[next_entry])
+  `LHJ_ASSERT(MergeInDrain_A, merge |-> merge_phase)
+  `LHJ_ASSERT(NoLineLeftForMeta_A,
+              !lines_empty_o && stage_line_q[aw_entry] |-> phase_i != PHASE_META)
+  `LHJ_ASSERT(SkipOnlyMerged_A, w_skip |-> !w_beat_q)
+  `LHJ_ASSERT(NoAwForMerged_A, aw_load |-> !stage_void_q[aw_entry])
+
   // Cover corner cases
   `LHJ_COVER(UpperHalfBurst_C, aw_load && aw_halves == 2'b10)
   `LHJ_COVER(AllIdsBusy_C, id_free_count_q == '0)
   `LHJ_COVER(ErrorResponse_C, error_o)
   `LHJ_COVER(AbortWithAwHeld_C, abort_i && m_axi_awvalid_o && !m_axi_awready_i)
+  `LHJ_COVER(MergeToFullLine_C, merge && &merged_strb)
+  `LHJ_COVER(MergeChain_C, merge ##1 merge)
 
 endmodule

@@ -20,10 +20,7 @@ module lhj_hist_cursor
     // Line address requests
     input  logic                   addr_req_valid_i,
     output logic                   addr_req_ready_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // Heads are not held in the contiguous build, so the head flag is ignored.
     input  addr_req_t              addr_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                   addr_rsp_valid_o,
     input  logic                   addr_rsp_ready_i,
     output logic      [ADDR_W-1:0] addr_rsp_o,
@@ -78,6 +75,7 @@ module lhj_hist_cursor
   logic                          addr_accept;
   logic                          meta_accept;
   logic                          accept;
+  logic                          head_accept;
   logic                          pop;
   logic      [ LINE_INDEX_W-1:0] operand;
   logic      [        LOW_W-1:0] low_addend;
@@ -98,10 +96,14 @@ module lhj_hist_cursor
   assign accept = addr_accept || meta_accept;
 
   // Read the cursor and add the line's tuples to it
+  // A held head reads the cursor of the partition before it instead, which is that partition's
+  // end offset by now. The bank forwards a tail update of that cursor still in its pipeline.
+  assign head_accept = addr_accept && addr_req_i.head;
   assign rmw_valid_o = accept;
-  assign rmw_part_o = meta_accept ? meta_req_part_i : addr_req_i.part;
-  assign rmw_amount_o = meta_accept ? '0 : AMOUNT_W'(addr_req_i.tuples);
-  assign rmw_write_o = !meta_accept;
+  assign rmw_part_o = meta_accept ? meta_req_part_i :
+      head_accept ? addr_req_i.part - 1'b1 : addr_req_i.part;
+  assign rmw_amount_o = (meta_accept || head_accept) ? '0 : AMOUNT_W'(addr_req_i.tuples);
+  assign rmw_write_o = !meta_accept && !head_accept;
 
   // Track lookups until their responses leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,6 +201,7 @@ module lhj_hist_cursor
       OutstandingMatches_A,
       32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q))
   `LHJ_ASSERT(AddressNoWrap_A, s4_valid_q |-> !high_sum[HIGH_W])
+  `LHJ_ASSERT(HeadHasPrevious_A, head_accept |-> addr_req_i.part != '0)
   `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
   `LHJ_ASSERT_KNOWN(BaseKnown_A, s3_valid_q, s3_base_q)
 

@@ -5,6 +5,7 @@
 module lhj_hist_prefix
   import lhj_pkg::*;
 #(
+    parameter int unsigned PARTITION_BITS_MAX = PART_BITS_LIMIT,
     parameter int unsigned SLOT_DEPTH = 4
 ) (
     input logic                     clk_i,
@@ -48,6 +49,12 @@ module lhj_hist_prefix
   logic                           pop;
   logic       [          LEN_W:0] next_start;
   logic       [       SLOT_W-1:0] slot;
+  logic                           hold_heads;
+  logic       [         SLOT_W:0] head_slots;
+  logic       [         SLOT_W:0] head_tuples;
+  logic       [        LEN_W-1:0] count;
+  logic                           head_held;
+  logic       [        LEN_W-1:0] cursor_start;
   logic       [OUTSTANDING_W-1:0] queue_count;
   slot_init_t                     slot_init;
   logic                           slot_room;
@@ -100,7 +107,7 @@ module lhj_hist_prefix
   end
 
   // Accumulate the start offset
-  assign next_start = {1'b0, start_q} + {1'b0, count_i[s2_part_q[BANK_W-1:0]]};
+  assign next_start = {1'b0, start_q} + {1'b0, count};
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -112,6 +119,18 @@ module lhj_hist_prefix
 
   // Convert the start to a slot
   assign slot = SLOT_W'(start_q[SLOT_W-1:0] << tuple_log2_lanes(tuple_size_i));
+
+  // Decide whether fill will hold the head line
+  // Heads are held only below the largest partition bits, where every partition owns two or more
+  // buffers. The top bit of the last partition is clear exactly then.
+  assign hold_heads = !last_part_i[PARTITION_BITS_MAX-1];
+  assign head_slots = (SLOT_W + 1)'(SLOTS) - (SLOT_W + 1)'(slot);
+  assign head_tuples = head_slots >> tuple_log2_lanes(tuple_size_i);
+  assign count = count_i[s2_part_q[BANK_W-1:0]];
+  assign head_held = hold_heads && (slot != '0) && (count >= LEN_W'(head_tuples));
+
+  // Start the cursor of a held partition at its first full line
+  assign cursor_start = head_held ? start_q + LEN_W'(head_tuples) : start_q;
   assign slot_init.part = s2_part_q;
   assign slot_init.slot = slot;
 
@@ -136,7 +155,7 @@ module lhj_hist_prefix
   assign read_part_o = next_part_q;
   assign write_o = s2_valid_q;
   assign write_part_o = s2_part_q;
-  assign write_start_o = start_q;
+  assign write_start_o = cursor_start;
   assign done_o = done_q;
   assign idle_o = !walk_q && (outstanding_q == '0) && !done_q;
 
@@ -151,6 +170,10 @@ module lhj_hist_prefix
   `LHJ_ASSERT(StartNoWrap_A, s2_valid_q |-> !next_start[LEN_W])
   `LHJ_ASSERT(NoStartWhileBusy_A, start_i |-> !walk_q && outstanding_q == '0)
   `LHJ_ASSERT(DonePulse_A, done_q |=> !done_q)
-  `LHJ_ASSERT_KNOWN(CountKnown_A, s2_valid_q, count_i[s2_part_q[BANK_W-1:0]])
+  `LHJ_ASSERT_KNOWN(CountKnown_A, s2_valid_q, count)
+  `LHJ_ASSERT(HeldCursorInPartition_A,
+              s2_valid_q && head_held |-> cursor_start <= next_start[LEN_W-1:0])
+  `LHJ_ASSERT(HeadWholeTuples_A, s2_valid_q && head_held |-> (head_tuples << tuple_log2_lanes(
+                                 tuple_size_i)) == head_slots)
 
 endmodule
