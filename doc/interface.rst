@@ -90,7 +90,7 @@ ignored.
    * - 0x010
      - ``STATUS``
      - RO
-     - [0] busy: a job is being processed, [1] paged build: the job waits on a head page of another size
+     - [0] busy: a job has been taken from the ring and has not yet posted its completion, [1] paged build: the job waits on a head page of another size
    * - 0x014
      - ``EVENTS``
      - W1C
@@ -387,9 +387,11 @@ Writes
 
 Writes are INCR bursts of 32-byte beats. A burst of two beats starts on a
 64-byte boundary and a burst of one beat on a 32-byte boundary, so no burst
-crosses a 64-byte line. Strobes are set for exactly the bytes being written. A
-line shared by the last tuples of one partition and the first tuples of the next
-is written by two bursts with disjoint strobes.
+crosses a 64-byte line. Strobes are set for exactly the bytes being written, and
+every strobed byte of the output range lies in the range of the partition whose
+tuple it holds. A line shared by the last tuples of one partition and the first
+tuples of the next is written at the end of the job, either as one burst that
+carries both, or as several bursts with disjoint strobes.
 
 Up to 64 writes are outstanding, each with a distinct AWID. W beats follow the
 order of their AW handshakes. Responses may return in any order, and the block

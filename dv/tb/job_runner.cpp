@@ -233,24 +233,32 @@ static void check_invariants(Harness& h, const JobCase& c) {
                             position, hex(j.out_addr + uint64_t(position) * size).c_str(), i), h.cycle());
   }
 
-  // Keep every burst in one partition or in the metadata entries
+  // Keep every strobed byte in its own partition's range or in the metadata entries
+  // A drain write may carry the last tuples of one partition and the first of
+  // the next when they share a line, so partitions are checked per byte.
   const uint64_t out_end = j.out_addr + uint64_t(n) * size;
   const auto& bytes = h.hbm.byte_writes();
   const auto& bursts = h.hbm.writes();
   size_t k = 0;
+  unsigned shared_bursts = 0;
   while (k < bytes.size()) {
     const uint32_t burst = bytes[k].burst;
     const WriteRecord& r = bursts[burst];
-    int burst_partition = -1;
+    int first_partition = -1;
+    int last_partition = -1;
     for (; k < bytes.size() && bytes[k].burst == burst; ++k) {
       const uint64_t addr = bytes[k].addr;
       if (addr >= j.out_addr && addr < out_end) {
         const uint32_t tuple = uint32_t((addr - j.out_addr) / size);
         const int p = int(std::upper_bound(starts.begin(), starts.end(), tuple) - starts.begin()) - 1;
-        if (burst_partition >= 0 && p != burst_partition)
-          job_fail(c, format("burst AWADDR %s writes partitions %d and %d", hex(r.addr).c_str(), burst_partition, p),
-                   r.aw_cycle);
-        burst_partition = p;
+        if (p < 0 || counts[p] == 0 || tuple < starts[p] || tuple >= starts[p] + counts[p])
+          job_fail(c, format("burst AWADDR %s writes byte %s outside every partition's range", hex(r.addr).c_str(),
+                                hex(addr).c_str()), r.aw_cycle);
+        if (first_partition < 0) first_partition = p;
+        if (p < last_partition)
+          job_fail(c, format("burst AWADDR %s writes partition %d after partition %d", hex(r.addr).c_str(), p,
+                                last_partition), r.aw_cycle);
+        last_partition = p;
         continue;
       }
       const bool in_counts = addr >= j.meta_addr && addr < j.meta_addr + 4ull * partitions;
@@ -260,7 +268,9 @@ static void check_invariants(Harness& h, const JobCase& c) {
         job_fail(c, format("burst AWADDR %s writes byte %s of the metadata line beyond the arrays",
                               hex(r.addr).c_str(), hex(addr).c_str()), r.aw_cycle);
     }
+    if (first_partition >= 0 && last_partition != first_partition) ++shared_bursts;
   }
+  if (shared_bursts > 0) progress(format("  %u bursts carry tuples of more than one partition", shared_bursts));
 }
 
 // Read bursts of one pass, from the input range alone
