@@ -16,6 +16,8 @@ rtl/units/lhj_hist_bank.sv
 rtl/units/lhj_hist_count.sv
 rtl/units/lhj_hist_prefix.sv
 rtl/units/lhj_hist_cursor.sv
+rtl/units/lhj_hist_page_ring.sv
+rtl/units/lhj_hist_page.sv
 rtl/units/lhj_hist.sv
 rtl/units/lhj_fill_pkg.sv
 rtl/units/lhj_fill_dispatch.sv
@@ -25,4 +27,5 @@ rtl/units/lhj_fill_drain.sv
 rtl/units/lhj_fill.sv
 rtl/units/lhj_flush.sv
 rtl/units/lhj_meta.sv
+rtl/units/lhj_meta_page.sv
 rtl/top/lhj_top.sv

@@ -93,6 +93,16 @@ package lhj_pkg;
     STATUS_WRITE_ERROR   = 8'h11
   } status_e;
 
+  // Free-page ring and page chains
+  localparam int unsigned PAGE_RING_DEPTH = 256;
+  localparam int unsigned PAGE_COUNT_W = $clog2(PAGE_RING_DEPTH + 1);
+  localparam int unsigned PAGE_LSB = 12;
+  localparam int unsigned PAGE_ADDR_W = ADDR_W - PAGE_LSB;
+  localparam int unsigned PAGE_CODE_W = 3;
+  localparam int unsigned PAGE_LINE_W = 11;
+  localparam int unsigned PAGE_TUPLES_W = 13;
+  localparam int unsigned CHAIN_W = 32;
+
   // Job sequencer phases
   typedef enum logic [3:0] {
     PHASE_IDLE     = 4'd0,
@@ -171,6 +181,36 @@ package lhj_pkg;
     logic [LINE_BYTES-1:0] strb;
     logic [LINE_W-1:0]     data;
   } meta_wr_t;
+
+  // Free page as pushed, with a size code that may be out of range
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0] addr;
+    logic [PAGE_CODE_W-1:0] size;
+  } page_t;
+
+  // Page chain of one partition, line 0 of a page being its header
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0]   page;
+    logic [PAGE_LINE_W-1:0]   line;
+    logic [PAGE_ADDR_W-1:0]   first;
+    logic [CHAIN_W-1:0]       pages;
+    logic [PAGE_TUPLES_W-1:0] page_tuples;
+    logic [LEN_W-1:0]         tuples;
+  } page_state_t;
+
+  // Page chain as meta reads it
+  typedef struct packed {
+    logic        has_page;
+    page_state_t state;
+  } page_report_t;
+
+  // Full page left for the next one of its chain
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0]   page;
+    logic [PAGE_ADDR_W-1:0]   next;
+    logic [PAGE_TUPLES_W-1:0] tuples;
+    logic [PART_W-1:0]        part;
+  } page_close_t;
 
   // Completion record
   typedef struct packed {

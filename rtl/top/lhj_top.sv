@@ -140,6 +140,28 @@ module lhj_top
   logic meta_wr_valid;
   logic meta_wr_ready;
   meta_wr_t meta_wr;
+  logic hold_lines;
+  logic flush_line_valid;
+  logic flush_line_ready;
+
+  // Free-page ring and page chains
+  logic page_push;
+  page_t page_push_page;
+  logic page_discard;
+  logic page_dropped;
+  logic [PAGE_COUNT_W-1:0] page_count;
+  logic page_head_valid;
+  page_t page_head;
+  logic page_mismatch;
+  logic state_req_valid;
+  logic state_req_ready;
+  logic [PART_W-1:0] state_req_part;
+  logic state_rsp_valid;
+  logic state_rsp_ready;
+  page_report_t state_rsp;
+  logic close_valid;
+  logic close_ready;
+  page_close_t page_close;
 
   // Synchronize the reset release
   lhj_rst_sync u_rst_sync (
@@ -191,6 +213,14 @@ module lhj_top
       .units_idle_i(rd_idle && hash_idle && hist_idle && fill_idle && flush_idle && meta_idle),
       .rd_error_i(rd_error),
       .wr_error_i(wr_error),
+      .page_push_o(page_push),
+      .page_push_page_o(page_push_page),
+      .page_discard_o(page_discard),
+      .page_dropped_i(page_dropped),
+      .page_count_i(page_count),
+      .page_head_valid_i(page_head_valid),
+      .page_head_i(page_head),
+      .page_mismatch_i(page_mismatch),
       .irq_o(irq_o)
   );
 
@@ -270,7 +300,24 @@ module lhj_top
       .meta_req_part_i  (offset_req_part),
       .meta_rsp_valid_o (offset_rsp_valid),
       .meta_rsp_ready_i (offset_rsp_ready),
-      .meta_rsp_offset_o(offset_rsp)
+      .meta_rsp_offset_o(offset_rsp),
+      .state_req_valid_i(state_req_valid),
+      .state_req_ready_o(state_req_ready),
+      .state_req_part_i (state_req_part),
+      .state_rsp_valid_o(state_rsp_valid),
+      .state_rsp_ready_i(state_rsp_ready),
+      .state_rsp_o      (state_rsp),
+      .close_valid_o    (close_valid),
+      .close_ready_i    (close_ready),
+      .close_o          (page_close),
+      .page_push_i      (page_push),
+      .page_push_page_i (page_push_page),
+      .page_discard_i   (page_discard),
+      .page_dropped_o   (page_dropped),
+      .page_count_o     (page_count),
+      .page_head_valid_o(page_head_valid),
+      .page_head_o      (page_head),
+      .page_mismatch_o  (page_mismatch)
   );
 
   lhj_fill #(
@@ -297,6 +344,10 @@ module lhj_top
       .line_o           (line)
   );
 
+  // Let a waiting page header into flush ahead of lines
+  assign flush_line_valid = line_valid && !hold_lines;
+  assign line_ready = flush_line_ready && !hold_lines;
+
   lhj_flush u_flush (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -306,8 +357,8 @@ module lhj_top
       .error_o         (wr_error),
       .lines_empty_o   (flush_lines_empty),
       .idle_o          (flush_idle),
-      .line_valid_i    (line_valid),
-      .line_ready_o    (line_ready),
+      .line_valid_i    (flush_line_valid),
+      .line_ready_o    (flush_line_ready),
       .line_i          (line),
       .addr_req_valid_o(addr_req_valid),
       .addr_req_ready_i(addr_req_ready),
@@ -336,26 +387,72 @@ module lhj_top
       .m_axi_bready_o  (m_axi_bready_o)
   );
 
-  lhj_meta u_meta (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .phase_i           (phase),
-      .phase_start_i     (phase_start),
-      .abort_i           (abort),
-      .done_o            (meta_done),
-      .idle_o            (meta_idle),
-      .offset_req_valid_o(offset_req_valid),
-      .offset_req_ready_i(offset_req_ready),
-      .offset_req_part_o (offset_req_part),
-      .offset_rsp_valid_i(offset_rsp_valid),
-      .offset_rsp_ready_o(offset_rsp_ready),
-      .offset_rsp_i      (offset_rsp),
-      .meta_wr_valid_o   (meta_wr_valid),
-      .meta_wr_ready_i   (meta_wr_ready),
-      .meta_wr_o         (meta_wr),
-      .writes_idle_i     (flush_idle)
-  );
+  // Write headers and the directory, or counts and end offsets
+  if (BUILD == BUILD_PAGED) begin : gen_paged_meta
+    lhj_meta_page u_meta (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .cfg_i            (cfg),
+        .phase_i          (phase),
+        .phase_start_i    (phase_start),
+        .abort_i          (abort),
+        .done_o           (meta_done),
+        .idle_o           (meta_idle),
+        .state_req_valid_o(state_req_valid),
+        .state_req_ready_i(state_req_ready),
+        .state_req_part_o (state_req_part),
+        .state_rsp_valid_i(state_rsp_valid),
+        .state_rsp_ready_o(state_rsp_ready),
+        .state_rsp_i      (state_rsp),
+        .close_valid_i    (close_valid),
+        .close_ready_o    (close_ready),
+        .close_i          (page_close),
+        .line_valid_i     (flush_line_valid),
+        .line_ready_i     (flush_line_ready),
+        .hold_lines_o     (hold_lines),
+        .meta_wr_valid_o  (meta_wr_valid),
+        .meta_wr_ready_i  (meta_wr_ready),
+        .meta_wr_o        (meta_wr),
+        .writes_idle_i    (flush_idle)
+    );
+
+    assign offset_req_valid = 1'b0;
+    assign offset_req_part  = '0;
+    assign offset_rsp_ready = 1'b1;
+
+    logic unused_offsets;
+    assign unused_offsets = ^{offset_req_ready, offset_rsp_valid, offset_rsp};
+  end else begin : gen_contiguous_meta
+    lhj_meta u_meta (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .cfg_i             (cfg),
+        .phase_i           (phase),
+        .phase_start_i     (phase_start),
+        .abort_i           (abort),
+        .done_o            (meta_done),
+        .idle_o            (meta_idle),
+        .offset_req_valid_o(offset_req_valid),
+        .offset_req_ready_i(offset_req_ready),
+        .offset_req_part_o (offset_req_part),
+        .offset_rsp_valid_i(offset_rsp_valid),
+        .offset_rsp_ready_o(offset_rsp_ready),
+        .offset_rsp_i      (offset_rsp),
+        .meta_wr_valid_o   (meta_wr_valid),
+        .meta_wr_ready_i   (meta_wr_ready),
+        .meta_wr_o         (meta_wr),
+        .writes_idle_i     (flush_idle)
+    );
+
+    assign state_req_valid = 1'b0;
+    assign state_req_part = '0;
+    assign state_rsp_ready = 1'b1;
+    assign close_ready = 1'b1;
+    assign hold_lines = 1'b0;
+
+    logic unused_pages;
+    assign unused_pages = ^{state_req_ready, state_rsp_valid, state_rsp, close_valid, page_close};
+  end
 
   `LHJ_ASSERT(OnePassConsumer_A,
               part_valid |-> phase inside {PHASE_HIST, PHASE_SCATTER, PHASE_ABORT}, clk_i, rst_n)

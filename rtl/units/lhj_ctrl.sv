@@ -61,6 +61,16 @@ module lhj_ctrl
     input logic rd_error_i,
     input logic wr_error_i,
 
+    // Free-page ring in hist
+    output logic                     page_push_o,
+    output page_t                    page_push_page_o,
+    output logic                     page_discard_o,
+    input  logic                     page_dropped_i,
+    input  logic  [PAGE_COUNT_W-1:0] page_count_i,
+    input  logic                     page_head_valid_i,
+    input  page_t                    page_head_i,
+    input  logic                     page_mismatch_i,
+
     output logic irq_o
 );
 
@@ -123,6 +133,14 @@ module lhj_ctrl
       .completion_event_i(cpl_push && cfg_o.irq_en),
       .error_event_i     (cpl_push && cpl_record.status != STATUS_OK),
       .overflow_event_i  (ring_overflow),
+      .page_dropped_i    (page_dropped_i),
+      .page_mismatch_i   (page_mismatch_i),
+      .page_count_i      (page_count_i),
+      .page_head_valid_i (page_head_valid_i),
+      .page_head_i       (page_head_i),
+      .page_push_o       (page_push_o),
+      .page_push_page_o  (page_push_page_o),
+      .page_discard_o    (page_discard_o),
       .desc_o            (staging),
       .submit_o          (submit),
       .cpl_pop_o         (cpl_pop),
@@ -159,6 +177,7 @@ module lhj_ctrl
   );
 
   lhj_ctrl_seq #(
+      .BUILD             (BUILD),
       .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
   ) u_seq (
       .clk_i              (clk_i),
@@ -194,5 +213,7 @@ module lhj_ctrl
   `LHJ_COVER(PopMeetsPost_C, cpl_push && cpl_pop && cpl_head_valid)
   `LHJ_COVER(QueueFull_C, cpl_count == CPL_COUNT_W'(CPL_DEPTH))
   `LHJ_COVER(RingFull_C, ring_count == RING_COUNT_W'(RING_DEPTH))
+  `LHJ_ASSERT(PageCountInRange_A, page_count_i <= PAGE_COUNT_W'(PAGE_RING_DEPTH))
+  `LHJ_ASSERT(PagedPortsQuiet_A, BUILD == BUILD_PAGED || (!page_push_o && !page_discard_o))
 
 endmodule

@@ -53,6 +53,16 @@ module lhj_ctrl_regs
     input logic error_event_i,
     input logic overflow_event_i,
 
+    // Free-page ring
+    input  logic                     page_dropped_i,
+    input  logic                     page_mismatch_i,
+    input  logic  [PAGE_COUNT_W-1:0] page_count_i,
+    input  logic                     page_head_valid_i,
+    input  page_t                    page_head_i,
+    output logic                     page_push_o,
+    output page_t                    page_push_page_o,
+    output logic                     page_discard_o,
+
     // Staging words and commands
     output logic [DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_o,
     output logic                                   submit_o,
@@ -74,6 +84,18 @@ module lhj_ctrl_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_LO = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_HI = 12'h094;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_POP = 12'h098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_PUSH_LO = 12'h0A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_PUSH_HI = 12'h0A4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_COUNT = 12'h0A8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_THRESHOLD = 12'h0AC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_HEAD_LO = 12'h0B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_HEAD_HI = 12'h0B4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_DISCARD = 12'h0B8;
+
+  // Paged registers read zero and ignore writes in the contiguous build
+  localparam bit PAGED = (BUILD == BUILD_PAGED);
+  localparam int unsigned PAGE_HI_W = ADDR_W - AXIL_DATA_W;
+  localparam int unsigned PAGE_LO_W = AXIL_DATA_W - PAGE_LSB;
 
   // Constant contents
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4C48_4A50;
@@ -83,10 +105,13 @@ module lhj_ctrl_regs
   };
 
   // Events
-  localparam int unsigned EVENTS_W = 3;
+  localparam int unsigned EVENTS_W = 6;
   localparam int unsigned EVENT_COMPLETION = 0;
   localparam int unsigned EVENT_JOB_ERROR = 1;
   localparam int unsigned EVENT_SUBMIT_OVERFLOW = 2;
+  localparam int unsigned EVENT_PAGES_LOW = 3;
+  localparam int unsigned EVENT_PAGE_DROPPED = 4;
+  localparam int unsigned EVENT_PAGE_MISMATCH = 5;
 
   // Word addressing
   localparam int unsigned WORD_LSB = 2;
@@ -94,48 +119,55 @@ module lhj_ctrl_regs
   localparam int unsigned DESC_BLOCK_LSB = WORD_LSB + DESC_INDEX_W;
 
   // Write channel
-  logic                                           aw_held_q;
-  logic [AXIL_ADDR_W-1:WORD_LSB]                  aw_word_q;
-  logic                                           w_held_q;
-  logic [       AXIL_DATA_W-1:0]                  w_data_q;
-  logic [       AXIL_STRB_W-1:0]                  w_strb_q;
-  logic                                           awready_q;
-  logic                                           wready_q;
-  logic                                           bvalid_q;
-  logic                                           aw_handshake;
-  logic                                           w_handshake;
-  logic                                           write_go;
-  logic                                           aw_held_d;
-  logic                                           w_held_d;
-  logic                                           bvalid_d;
-  logic [       AXIL_ADDR_W-1:0]                  write_addr;
+  logic                                            aw_held_q;
+  logic  [AXIL_ADDR_W-1:WORD_LSB]                  aw_word_q;
+  logic                                            w_held_q;
+  logic  [       AXIL_DATA_W-1:0]                  w_data_q;
+  logic  [       AXIL_STRB_W-1:0]                  w_strb_q;
+  logic                                            awready_q;
+  logic                                            wready_q;
+  logic                                            bvalid_q;
+  logic                                            aw_handshake;
+  logic                                            w_handshake;
+  logic                                            write_go;
+  logic                                            aw_held_d;
+  logic                                            w_held_d;
+  logic                                            bvalid_d;
+  logic  [       AXIL_ADDR_W-1:0]                  write_addr;
 
   // Read channel
-  logic                                           arready_q;
-  logic                                           read_go_q;
-  logic [AXIL_ADDR_W-1:WORD_LSB]                  ar_word_q;
-  logic                                           rvalid_q;
-  logic [       AXIL_DATA_W-1:0]                  rdata_q;
-  logic                                           ar_handshake;
-  logic                                           rvalid_d;
-  logic [       AXIL_ADDR_W-1:0]                  read_addr;
-  logic [       AXIL_DATA_W-1:0]                  read_data;
+  logic                                            arready_q;
+  logic                                            read_go_q;
+  logic  [AXIL_ADDR_W-1:WORD_LSB]                  ar_word_q;
+  logic                                            rvalid_q;
+  logic  [       AXIL_DATA_W-1:0]                  rdata_q;
+  logic                                            ar_handshake;
+  logic                                            rvalid_d;
+  logic  [       AXIL_ADDR_W-1:0]                  read_addr;
+  logic  [       AXIL_DATA_W-1:0]                  read_data;
 
   // Register state
-  logic [        DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
-  logic [          EVENTS_W-1:0]                  events_q;
-  logic [          EVENTS_W-1:0]                  events_d;
-  logic [          EVENTS_W-1:0]                  events_set;
-  logic [          EVENTS_W-1:0]                  events_clear;
-  logic [          EVENTS_W-1:0]                  irq_enable_q;
-  logic                                           unused_bits;
-  logic                                           irq_q;
-  logic                                           submit_q;
-  logic                                           pop_q;
-  logic                                           desc_write;
-  logic [      DESC_INDEX_W-1:0]                  desc_index;
-  logic                                           desc_read;
-  logic [      DESC_INDEX_W-1:0]                  desc_read_index;
+  logic  [        DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
+  logic  [          EVENTS_W-1:0]                  events_q;
+  logic  [          EVENTS_W-1:0]                  events_d;
+  logic  [          EVENTS_W-1:0]                  events_set;
+  logic  [          EVENTS_W-1:0]                  events_clear;
+  logic  [          EVENTS_W-1:0]                  irq_enable_q;
+  logic                                            unused_bits;
+  logic                                            irq_q;
+  logic                                            submit_q;
+  logic                                            pop_q;
+  logic                                            page_push_q;
+  page_t                                           page_push_page_q;
+  logic                                            page_discard_q;
+  logic  [         PAGE_HI_W-1:0]                  page_push_hi_q;
+  logic  [      PAGE_COUNT_W-1:0]                  page_threshold_q;
+  logic  [       AXIL_DATA_W-1:0]                  page_head_lo;
+  logic  [       AXIL_DATA_W-1:0]                  page_head_hi;
+  logic                                            desc_write;
+  logic  [      DESC_INDEX_W-1:0]                  desc_index;
+  logic                                            desc_read;
+  logic  [      DESC_INDEX_W-1:0]                  desc_read_index;
 
   // Registers sit on word addresses, and the head record has no reserved field to read.
   assign unused_bits = ^{s_axil_awaddr_i[WORD_LSB-1:0], s_axil_araddr_i[WORD_LSB-1:0],
@@ -217,12 +249,46 @@ module lhj_ctrl_regs
     end
   end
 
+  // Push and discard pages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_push_q <= 1'b0;
+      page_push_page_q <= '0;
+      page_discard_q <= 1'b0;
+      page_push_hi_q <= '0;
+      page_threshold_q <= '0;
+    end else begin
+      page_push_q <= PAGED && write_go && (write_addr == REG_PAGE_PUSH_LO);
+      page_discard_q <= PAGED && write_go && (write_addr == REG_PAGE_DISCARD);
+      if (PAGED && write_go && write_addr == REG_PAGE_PUSH_LO) begin
+        page_push_page_q.addr <= {page_push_hi_q, w_data_q[AXIL_DATA_W-1:PAGE_LSB]};
+        page_push_page_q.size <= w_data_q[PAGE_CODE_W-1:0];
+      end
+      if (PAGED && write_go && write_addr == REG_PAGE_PUSH_HI) begin
+        for (int unsigned lane = 0; lane < PAGE_HI_W / 8; lane++) begin
+          if (w_strb_q[lane]) page_push_hi_q[8*lane+:8] <= w_data_q[8*lane+:8];
+        end
+      end
+      if (PAGED && write_go && write_addr == REG_PAGE_THRESHOLD) begin
+        if (w_strb_q[0]) page_threshold_q[7:0] <= w_data_q[7:0];
+        if (w_strb_q[1]) page_threshold_q[PAGE_COUNT_W-1:8] <= w_data_q[PAGE_COUNT_W-1:8];
+      end
+    end
+  end
+
+  assign page_push_o = page_push_q;
+  assign page_push_page_o = page_push_page_q;
+  assign page_discard_o = page_discard_q;
+
   // Collect events
   always_comb begin
     events_set = '0;
     events_set[EVENT_COMPLETION] = completion_event_i;
     events_set[EVENT_JOB_ERROR] = error_event_i;
     events_set[EVENT_SUBMIT_OVERFLOW] = overflow_event_i;
+    events_set[EVENT_PAGES_LOW] = PAGED && (page_count_i < page_threshold_q);
+    events_set[EVENT_PAGE_DROPPED] = PAGED && page_dropped_i;
+    events_set[EVENT_PAGE_MISMATCH] = PAGED && page_mismatch_i;
   end
 
   // Clear events by writing one, and let a set in the same cycle win
@@ -271,13 +337,19 @@ module lhj_ctrl_regs
                       REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
   assign desc_read_index = read_addr[WORD_LSB+:DESC_INDEX_W];
 
+  // Show the head page, or zero when the ring is empty
+  assign page_head_lo = (PAGED && page_head_valid_i) ?
+      {page_head_i.addr[PAGE_LO_W-1:0], (PAGE_LSB - PAGE_CODE_W)'(0), page_head_i.size} : '0;
+  assign page_head_hi = (PAGED && page_head_valid_i) ?
+      AXIL_DATA_W'(page_head_i.addr[PAGE_ADDR_W-1:PAGE_LO_W]) : '0;
+
   always_comb begin
     read_data = '0;
     case (read_addr)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
       REG_BUILD_INFO: read_data = BUILD_INFO_VALUE;
-      REG_STATUS: read_data = AXIL_DATA_W'(busy_i);
+      REG_STATUS: read_data = AXIL_DATA_W'({PAGED && page_mismatch_i, busy_i});
       REG_EVENTS: read_data = AXIL_DATA_W'(events_q);
       REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_q);
       REG_RING_COUNT: read_data = AXIL_DATA_W'(ring_count_i);
@@ -288,6 +360,11 @@ module lhj_ctrl_regs
       REG_CPL_HEAD_HI: begin
         if (cpl_head_valid_i) read_data = cpl_head_i.count;
       end
+      REG_PAGE_PUSH_HI: read_data = AXIL_DATA_W'(page_push_hi_q);
+      REG_PAGE_COUNT: read_data = PAGED ? AXIL_DATA_W'(page_count_i) : '0;
+      REG_PAGE_THRESHOLD: read_data = AXIL_DATA_W'(page_threshold_q);
+      REG_PAGE_HEAD_LO: read_data = page_head_lo;
+      REG_PAGE_HEAD_HI: read_data = page_head_hi;
       default: begin
         if (desc_read) read_data = desc_q[desc_read_index];
       end
@@ -305,13 +382,18 @@ module lhj_ctrl_regs
   `LHJ_ASSERT(OneAddress_A, aw_handshake |-> !aw_held_q && !bvalid_q)
   `LHJ_ASSERT(OneData_A, w_handshake |-> !w_held_q && !bvalid_q)
   `LHJ_ASSERT(OneRead_A, ar_handshake |-> !read_go_q && !rvalid_q)
-  `LHJ_ASSERT(OneCommand_A, !(submit_q && pop_q))
+  `LHJ_ASSERT(OneCommand_A, $onehot0({submit_q, pop_q, page_push_q, page_discard_q}))
+  `LHJ_ASSERT(
+      PagedRegistersQuiet_A,
+      PAGED || (!page_push_q && !page_discard_q && page_push_hi_q == '0 && page_threshold_q == '0))
   `LHJ_ASSERT_KNOWN(AwKnown_A, s_axil_awvalid_i, s_axil_awaddr_i)
   `LHJ_ASSERT_KNOWN(WKnown_A, s_axil_wvalid_i, {s_axil_wdata_i, s_axil_wstrb_i})
   `LHJ_ASSERT_KNOWN(ArKnown_A, s_axil_arvalid_i, s_axil_araddr_i)
 
   // Events
   `LHJ_ASSERT(IrqFollowsEvents_A, irq_q == |($past(events_q) & $past(irq_enable_q)))
+  `LHJ_ASSERT(PagedEventsQuiet_A, PAGED || events_q[EVENTS_W-1:EVENT_PAGES_LOW] == '0)
   `LHJ_COVER(SetMeetsClear_C, |(events_set & events_clear))
+  `LHJ_COVER(LowMeetsClear_C, events_set[EVENT_PAGES_LOW] && events_clear[EVENT_PAGES_LOW])
 
 endmodule

@@ -5,6 +5,7 @@
 module lhj_ctrl_seq
   import lhj_pkg::*;
 #(
+    parameter build_e BUILD = BUILD_CONTIGUOUS,
     parameter int unsigned PARTITION_BITS_MAX = PART_BITS_LIMIT
 ) (
     input logic clk_i,
@@ -77,6 +78,10 @@ module lhj_ctrl_seq
   localparam int unsigned LANE_SHIFT = $clog2(LANE_BYTES);
   localparam int unsigned META_ENTRY_SHIFT = 2;
   localparam int unsigned META_ARRAYS_SHIFT = 1;
+  localparam int unsigned DIRECTORY_ENTRY_SHIFT = 4;
+
+  // The paged build has no count pass and no output range
+  localparam bit PAGED = (BUILD == BUILD_PAGED);
 
   // Units report idle from registers, so an idle seen once may be stale.
   localparam int unsigned ABORT_IDLE_CYCLES = 2;
@@ -166,6 +171,7 @@ module lhj_ctrl_seq
     array_bytes = END_W'(1) << (META_ENTRY_SHIFT + 32'(fetched_cfg.part_bits));
     if (array_bytes < END_W'(LINE_BYTES)) array_bytes = END_W'(LINE_BYTES);
     meta_bytes = array_bytes << META_ARRAYS_SHIFT;
+    if (PAGED) meta_bytes = END_W'(1) << (DIRECTORY_ENTRY_SHIFT + 32'(fetched_cfg.part_bits));
   end
 
   // Load the job registers
@@ -191,7 +197,7 @@ module lhj_ctrl_seq
       meta_end_q <= '0;
     end else if (fetch_done) begin
       in_end_q   <= END_W'(cfg_q.in_addr) + data_bytes_q;
-      out_end_q  <= END_W'(cfg_q.out_addr) + data_bytes_q;
+      out_end_q  <= PAGED ? '0 : END_W'(cfg_q.out_addr) + data_bytes_q;
       meta_end_q <= END_W'(cfg_q.meta_addr) + meta_bytes_q;
     end
   end
@@ -208,7 +214,9 @@ module lhj_ctrl_seq
       check_status = STATUS_BAD_BITS;
     end else if (cfg_q.tuple_size > TUPLE_64) begin
       check_status = STATUS_BAD_TUPLE;
-    end else if (cfg_q.out_addr[LINE_ADDR_LSB-1:0] != '0) begin
+    end else if (PAGED && cfg_q.page_size > PAGE_64K) begin
+      check_status = STATUS_BAD_PAGE;
+    end else if (!PAGED && cfg_q.out_addr[LINE_ADDR_LSB-1:0] != '0) begin
       check_status = STATUS_BAD_OUT_ADDR;
     end else if (cfg_q.meta_addr[LINE_ADDR_LSB-1:0] != '0) begin
       check_status = STATUS_BAD_META_ADDR;
@@ -265,7 +273,11 @@ module lhj_ctrl_seq
         phase_d = (check_status == STATUS_OK) ? PHASE_CLEAR : PHASE_POST;
       end
       PHASE_CLEAR: begin
-        if (clear_done) phase_d = zero_length_q ? PHASE_PREFIX : PHASE_HIST;
+        if (clear_done && PAGED) begin
+          phase_d = zero_length_q ? PHASE_DRAIN : PHASE_SCATTER;
+        end else if (clear_done) begin
+          phase_d = zero_length_q ? PHASE_PREFIX : PHASE_HIST;
+        end
       end
       PHASE_HIST: begin
         if (hist_count_done_i) phase_d = PHASE_PREFIX;
@@ -346,6 +358,7 @@ module lhj_ctrl_seq
   `LHJ_ASSERT(BusyOutOfIdle_A, busy_q == (phase_q != PHASE_IDLE))
   `LHJ_ASSERT(CfgStable_A, phase_q != PHASE_FETCH |-> $stable(cfg_q))
   `LHJ_ASSERT(PhaseKnown_A, phase_q <= PHASE_POST)
+  `LHJ_ASSERT(NoCountPassWhenPaged_A, !PAGED || !(phase_q inside {PHASE_HIST, PHASE_PREFIX}))
 
   // Fetch and post
   `LHJ_ASSERT(OneReadPerJob_A, ring_grant_i |-> ring_read_o)

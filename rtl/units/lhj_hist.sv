@@ -13,7 +13,7 @@ module lhj_hist
 
     // Job control
     // verilator lint_off UNUSEDSIGNAL
-    // Only the partition bits, tuple size and output address are used here.
+    // Only the partition bits, tuple size, page size and output address are used here.
     input  job_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  phase_e   phase_i,
@@ -48,7 +48,30 @@ module lhj_hist
     input  logic [PART_W-1:0] meta_req_part_i,
     output logic              meta_rsp_valid_o,
     input  logic              meta_rsp_ready_i,
-    output logic [ LEN_W-1:0] meta_rsp_offset_o
+    output logic [ LEN_W-1:0] meta_rsp_offset_o,
+
+    // Page chains for meta, paged build
+    input  logic                      state_req_valid_i,
+    output logic                      state_req_ready_o,
+    input  logic         [PART_W-1:0] state_req_part_i,
+    output logic                      state_rsp_valid_o,
+    input  logic                      state_rsp_ready_i,
+    output page_report_t              state_rsp_o,
+
+    // Closed pages to meta, paged build
+    output logic        close_valid_o,
+    input  logic        close_ready_i,
+    output page_close_t close_o,
+
+    // Free-page ring, paged build
+    input  logic                     page_push_i,
+    input  page_t                    page_push_page_i,
+    input  logic                     page_discard_i,
+    output logic                     page_dropped_o,
+    output logic  [PAGE_COUNT_W-1:0] page_count_o,
+    output logic                     page_head_valid_o,
+    output page_t                    page_head_o,
+    output logic                     page_mismatch_o
 );
 
   localparam int unsigned ROWS = (1 << PARTITION_BITS_MAX) / BANKS;
@@ -81,6 +104,10 @@ module lhj_hist
   logic [AMOUNT_W-1:0]               cursor_amount;
   logic                              cursor_write;
   logic                              cursor_idle;
+  logic                              cursor_req_ready;
+  logic                              cursor_rsp_valid;
+  logic [  ADDR_W-1:0]               cursor_rsp;
+  logic                              page_idle;
 
   // Banks
   logic [   BANKS-1:0]               cursor_hit;
@@ -92,7 +119,8 @@ module lhj_hist
 
   // Decode the phase
   assign drop = (phase_i == PHASE_ABORT);
-  assign addr_enable = phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE};
+  assign addr_enable = phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE}
+      && (BUILD == BUILD_CONTIGUOUS);
   assign meta_enable = (phase_i == PHASE_META);
   assign last_part = ~(PART_W'('1) << cfg_i.part_bits);
 
@@ -144,7 +172,9 @@ module lhj_hist
   );
 
   // Turn counts into start offsets
-  lhj_hist_prefix u_prefix (
+  lhj_hist_prefix #(
+      .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
+  ) u_prefix (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (abort_i),
@@ -177,11 +207,11 @@ module lhj_hist
       .out_line_i       (cfg_i.out_addr[ADDR_W-1:LINE_ADDR_LSB]),
       .tuple_size_i     (cfg_i.tuple_size),
       .addr_req_valid_i (addr_req_valid_i),
-      .addr_req_ready_o (addr_req_ready_o),
+      .addr_req_ready_o (cursor_req_ready),
       .addr_req_i       (addr_req_i),
-      .addr_rsp_valid_o (addr_rsp_valid_o),
+      .addr_rsp_valid_o (cursor_rsp_valid),
       .addr_rsp_ready_i (addr_rsp_ready_i),
-      .addr_rsp_o       (addr_rsp_o),
+      .addr_rsp_o       (cursor_rsp),
       .meta_req_valid_i (meta_req_valid_i),
       .meta_req_ready_o (meta_req_ready_o),
       .meta_req_part_i  (meta_req_part_i),
@@ -229,8 +259,83 @@ module lhj_hist
     );
   end
 
+  // Serve pages in the paged build
+  if (BUILD == BUILD_PAGED) begin : gen_paged
+    logic ring_take;
+
+    lhj_hist_page_ring u_ring (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (page_push_i),
+        .push_page_i (page_push_page_i),
+        .dropped_o   (page_dropped_o),
+        .discard_i   (page_discard_i),
+        .head_valid_o(page_head_valid_o),
+        .head_o      (page_head_o),
+        .take_i      (ring_take),
+        .count_o     (page_count_o)
+    );
+
+    lhj_hist_page #(
+        .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
+    ) u_page (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .clear_i          (abort_i || (phase_start_i && phase_i == PHASE_CLEAR)),
+        .drop_i           (drop),
+        .addr_enable_i    (phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE}),
+        .meta_enable_i    (meta_enable),
+        .page_size_i      (cfg_i.page_size),
+        .addr_req_valid_i (addr_req_valid_i),
+        .addr_req_ready_o (addr_req_ready_o),
+        .addr_req_i       (addr_req_i),
+        .addr_rsp_valid_o (addr_rsp_valid_o),
+        .addr_rsp_ready_i (addr_rsp_ready_i),
+        .addr_rsp_o       (addr_rsp_o),
+        .state_req_valid_i(state_req_valid_i),
+        .state_req_ready_o(state_req_ready_o),
+        .state_req_part_i (state_req_part_i),
+        .state_rsp_valid_o(state_rsp_valid_o),
+        .state_rsp_ready_i(state_rsp_ready_i),
+        .state_rsp_o      (state_rsp_o),
+        .head_valid_i     (page_head_valid_o),
+        .head_i           (page_head_o),
+        .take_o           (ring_take),
+        .close_valid_o    (close_valid_o),
+        .close_ready_i    (close_ready_i),
+        .close_o          (close_o),
+        .mismatch_o       (page_mismatch_o),
+        .idle_o           (page_idle)
+    );
+
+    // The cursor serves no line in this build.
+    logic unused_cursor;
+    assign unused_cursor = ^{cursor_req_ready, cursor_rsp_valid, cursor_rsp};
+  end else begin : gen_contiguous
+    assign addr_req_ready_o = cursor_req_ready;
+    assign addr_rsp_valid_o = cursor_rsp_valid;
+    assign addr_rsp_o = cursor_rsp;
+
+    // Tie off the page ports
+    assign state_req_ready_o = 1'b1;
+    assign state_rsp_valid_o = 1'b0;
+    assign state_rsp_o = '0;
+    assign close_valid_o = 1'b0;
+    assign close_o = '0;
+    assign page_dropped_o = 1'b0;
+    assign page_count_o = '0;
+    assign page_head_valid_o = 1'b0;
+    assign page_head_o = '0;
+    assign page_mismatch_o = 1'b0;
+    assign page_idle = 1'b1;
+
+    logic unused_page_inputs;
+    assign unused_page_inputs = ^{state_req_valid_i, state_req_part_i, state_rsp_ready_i,
+                                  close_ready_i, page_push_i, page_push_page_i, page_discard_i};
+  end
+
   assign idle_o = !clearing_q && !clear_done_q && count_idle && prefix_idle && cursor_idle
-      && (bank_busy == '0);
+      && (bank_busy == '0) && page_idle;
 
   `LHJ_ASSERT(OneRmwUser_A, (increment_valid & cursor_hit) == '0)
   `LHJ_ASSERT(OneWriteUser_A, !(clearing_q && prefix_write))
@@ -240,9 +345,6 @@ module lhj_hist
   `LHJ_ASSERT(OneCursorBank_A, phase_i != PHASE_HIST |-> $onehot0(bank_base_valid))
 
   // Check parameters
-  if (BUILD != BUILD_CONTIGUOUS) begin : gen_build_check
-    $fatal(1, "lhj_hist: only the contiguous build is implemented");
-  end
   if (PARTITION_BITS_MAX < 4 || PARTITION_BITS_MAX > PART_BITS_LIMIT) begin : gen_bits_check
     $fatal(1, "lhj_hist: PARTITION_BITS_MAX must be 4 to PART_BITS_LIMIT");
   end
