@@ -127,6 +127,7 @@ void Harness::step(unsigned cycles) {
     read_outputs();
     checker.observe(sample_, cycle_);
     if (rst_n_) hbm.observe(sample_, cycle_);
+    if (monitor) monitor(sample_, cycle_);
 
     // Rising edge, with simulation time equal to the cycle count
     top_->clk_i = 1;

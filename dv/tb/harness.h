@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -38,6 +39,9 @@ class Harness {
   ProtocolChecker checker;
   LiteDrive lite;
   bool lite_random = true;
+
+  // Test hook called every cycle with the sample, after the checker and the fabric model
+  std::function<void(const PortSample&, uint64_t)> monitor;
 
   // Clock and reset
   void step(unsigned cycles = 1);

@@ -16,6 +16,7 @@ void HbmModel::reset() {
   read_active_ = -1;
   read_selected_ = -1;
   b_selected_ = -1;
+  aw_waiting_ = false;
 }
 
 void HbmModel::clear_logs() {
@@ -123,10 +124,25 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
     out.b_id = uint8_t(b_selected_);
     out.b_resp = b_queues_[b_selected_].front().resp;
   }
+
+  // Place the timed error
+  if (timed.armed && cycle >= timed.from_cycle) {
+    if (timed.hold_aw && (!timed.fired || cycle < timed.fired_cycle + timed.hold_after)) out.aw_ready = false;
+    const bool present = (!timed.on_read || out.r_valid) && (!timed.on_write || out.b_valid) &&
+                         (!timed.hold_aw || aw_waiting_);
+    if (!timed.fired && present) {
+      if (timed.on_read) out.r_resp = timed.resp;
+      if (timed.on_write) out.b_resp = timed.resp;
+      timed.fired = true;
+      timed.fired_cycle = cycle;
+    }
+  }
   return out;
 }
 
 void HbmModel::observe(const PortSample& s, uint64_t cycle) {
+  aw_waiting_ = s.aw_valid && !s.aw_ready;
+
   // Accept a read request
   if (s.ar_valid && s.ar_ready) {
     ReadBurst burst{s.ar_addr, s.ar_len, 0, cycle + latency(), read_sequence_++};

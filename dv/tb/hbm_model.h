@@ -29,6 +29,22 @@ struct ErrorRule {
   long nth = -1;
 };
 
+// One error response at a moment the test picks. From from_cycle on, it goes
+// out in the first cycle that presents every response it names. With hold_aw,
+// AWREADY is low from from_cycle until hold_after cycles past the error, and
+// the error waits for a cycle in which an AW is held.
+struct TimedError {
+  bool armed = false;
+  uint64_t from_cycle = 0;
+  bool on_read = false;
+  bool on_write = false;
+  bool hold_aw = false;
+  unsigned hold_after = 0;
+  uint8_t resp = kRespSlverr;
+  bool fired = false;
+  uint64_t fired_cycle = 0;
+};
+
 struct HbmConfig {
   bool fixed_latency = false;
   unsigned fixed_cycles = 120;
@@ -72,6 +88,7 @@ class HbmModel {
   HbmModel(lhj::SparseMemory& memory, uint64_t seed);
 
   HbmConfig config;
+  TimedError timed;
 
   void reset();
   void clear_logs();
@@ -132,6 +149,7 @@ class HbmModel {
   std::deque<WriteBeat> w_buffer_;
   std::array<std::deque<Response>, kWriteIds> b_queues_;
   int b_selected_ = -1;
+  bool aw_waiting_ = false;
   uint64_t write_sequence_ = 0;
   uint64_t write_base_ = 0;
 

@@ -237,7 +237,7 @@ void test_irq(Harness& h) {
 }
 
 // Use case 1 with the rate printed
-void run_rate(Harness& h, const lhj::Job& j, const lhj::StimSpec& spec, const char* label) {
+double run_rate(Harness& h, const lhj::Job& j, const lhj::StimSpec& spec, const char* label) {
   h.hbm.config = HbmConfig{};
   h.hbm.config.fixed_latency = true;
   fill(h, j, spec);
@@ -249,12 +249,14 @@ void run_rate(Harness& h, const lhj::Job& j, const lhj::StimSpec& spec, const ch
   const double rate = scatter_rate(h, c, &window);
   progress(format("scatter rate: %.3f tuples per cycle (%u tuples in %llu cycles)", rate, j.length,
                   (unsigned long long)window));
+  return rate;
 }
 
 void test_uc1(Harness& h) {
   lhj::Job j = make_job(h, 256 * 1024, LHJ_TUPLE_8, true, false, 12, 0);
   j.in_addr &= ~uint64_t(63);
-  run_rate(h, j, lhj::StimSpec{}, "uc1 uniform 256K");
+  const double rate = run_rate(h, j, lhj::StimSpec{}, "uc1 uniform 256K");
+  if (rate < 3.4) h.fail(format("scatter rate %.3f tuples per cycle is below the target of 3.4", rate));
 }
 
 void test_zipf(Harness& h) {
@@ -805,8 +807,24 @@ const std::vector<TestEntry> registry{
     {"reset_mid_job", "reset in the middle of a job", test_reset_mid_job},
 };
 
+std::vector<TestEntry>& added_tests() {
+  static std::vector<TestEntry> list;
+  return list;
+}
+
 }  // namespace
 
-const std::vector<TestEntry>& tests() { return registry; }
+RegisterTests::RegisterTests(std::initializer_list<TestEntry> entries) {
+  added_tests().insert(added_tests().end(), entries.begin(), entries.end());
+}
+
+const std::vector<TestEntry>& tests() {
+  static const std::vector<TestEntry> all = [] {
+    std::vector<TestEntry> list = registry;
+    list.insert(list.end(), added_tests().begin(), added_tests().end());
+    return list;
+  }();
+  return all;
+}
 
 }  // namespace tb

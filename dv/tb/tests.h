@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <initializer_list>
 #include <vector>
 
 #include "harness.h"
@@ -15,5 +16,10 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& tests();
+
+// Tests kept in other files join the list through a static instance of this
+struct RegisterTests {
+  explicit RegisterTests(std::initializer_list<TestEntry> entries);
+};
 
 }  // namespace tb

@@ -1,0 +1,258 @@
+Test plan
+=========
+
+The top-level tests run the contiguous build of ``lhj_top`` in a cycle-level
+C++ testbench. The testbench drives the registers through AXI4-Lite, serves
+both AXI4 managers from a model of the HBM fabric, checks the AXI4 rules in
+every cycle and compares every job with the reference model. Expected values
+come from the model or from the descriptor alone, never from the design.
+Targets are the figures of the requirements and are not adjusted to results.
+
+Building and running
+--------------------
+
+You build the testbench from the repository root and run the list with the
+runner, which ends with the line ``N passed, N failed``::
+
+  make build/verilator/lhj_tb
+  python3 dv/scripts/run_tests.py --binary build/verilator/lhj_tb --jobs 8
+
+You run one test with ``build/verilator/lhj_tb --test uc3 --seed 1``. Every
+test prints each submit and completion with its cycle, prints its figures, and
+ends with a line that starts with ``PASS`` or ``FAIL``. A failure names the
+job, the seed, the cycle and the first wrong transaction. Each line of
+``dv/tests/tests.txt`` holds a test name and a seed, optionally followed by
+plusargs, ``known`` or ``timeout=SECONDS``. A test marked ``known`` that fails is
+reported without failing the run.
+
+Checks on every job
+-------------------
+
+The protocol checker applies the rules of the Checks section of the testbench
+README in every cycle of every test. The rules that matter most here are that
+AR, AW and W hold until READY, that IDs are never reused while outstanding,
+that no ready or valid output is high in reset or in the three cycles from its
+release, and that no ARVALID or AWVALID is newly asserted after an error
+response.
+
+After every job, the testbench checks the following:
+
+* The completion record carries the tag, status and tuple count of the model.
+* Every byte that the model predicts is written exactly once with its value,
+  and no other byte has a strobe.
+* No read or write is outstanding when the completion is seen.
+* The read bursts are exactly the two passes over the input, and the second
+  pass starts after the last beat of the first.
+* The output holds the input multiset, each tuple lies in its partition's
+  range in input order, and each write burst stays inside one partition or the
+  metadata entries.
+
+An aborted job is checked for its status and for writes outside its own output
+and metadata ranges only. Every error test also enables the completion
+interrupt and fails if an R or B handshake follows the rise of ``irq_o``, so the
+completion must come after every outstanding response.
+
+Measured figures
+----------------
+
+Every figure is measured against the fixed 120-cycle memory without
+backpressure unless the table says otherwise. A test fails when its figure
+misses the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 20 20
+
+   * - Test
+     - Figure and window
+     - Job
+     - Target
+   * - ``uc1``
+     - Scatter rate, the job length divided by the cycles of the window. The window opens at the AR handshake that starts the second pass, which is the first request after the bursts of the first pass have covered every input beat. It closes at the last W handshake of a burst addressed to the output array.
+     - 262,144 uniform 8-byte tuples, 4,096 partitions
+     - at least 3.4 tuples per cycle
+   * - ``uc2_zipf``
+     - Scatter rate with the window of ``uc1``
+     - 262,144 8-byte tuples with Zipf 1.0 keys over 1,024 ranks, rank k in radix partition k - 1
+     - at least 2.0 tuples per cycle
+   * - ``uc3``
+     - Share of written bytes in full aligned bursts. Every byte written with a strobe during the job counts, output and metadata alike. A burst is full when it has two beats, starts on a 64-byte boundary and sets all 64 strobes.
+     - 262,144 uniform 8-byte tuples, 1,024 partitions
+     - at least 97%
+   * - ``uc5_wide``
+     - Read share, the read beats of the scatter pass divided by the cycles from its first to its last R handshake, both included (read bytes over 32 bytes times cycles)
+     - 32,768 uniform 64-byte tuples, 4,096 partitions
+     - at least 90%, and printed without a target for the random 40 to 200 cycle memory
+   * - ``credit_overhead``
+     - Cycles that the block adds to each write credit loop, defined below
+     - 6,000 uniform 64-byte tuples, 4,096 partitions, fixed 400-cycle memory
+     - at most 6 cycles
+
+The credit overhead is measured where writes wait for credits. The 400-cycle
+memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input
+supplies, so the block holds its 64 writes outstanding. The outstanding count is
+the number of AW handshakes less the number of B handshakes. The overhead is the
+sum of two means:
+
+* The credit gap, taken for every B handshake that finds 64 writes
+  outstanding, is the number of cycles from that handshake to the next AW
+  handshake (zero when both fall in one cycle).
+* The data lag, taken for every output write, is the number of cycles from its
+  AW handshake to the cycle in which the fabric model holds both its AW and its
+  last W beat, which is where the model starts the memory latency (zero when
+  the data came first).
+
+Both means are taken over the middle three quarters of the job's output writes,
+from the AW handshake of write N/8 to that of write 7N/8 in AW order, where N is
+the number of output writes. The test fails when fewer than 50 credit gaps fall
+in that window, because the figure would then not describe a credit-bound loop.
+
+Tests
+-----
+
+The use-case tests measure the targets above or check a use case that has no
+figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``uc1``
+     - scatter rate at 4,096 partitions
+     - use case 1, R6
+   * - ``uc2_zipf``
+     - scatter rate with Zipf 1.0 keys at 1,024 partitions
+     - use case 2, R8
+   * - ``uc2_single``
+     - 30,000 tuples with every key in one partition, at 2, 1,024 and 4,096 partitions, for the last partition and a random one
+     - use case 2
+   * - ``uc3``
+     - full aligned bursts at 1,024 partitions
+     - use case 3, R9
+   * - ``uc5_repartition``
+     - 60,000 tuples at 4,096 partitions with about half of them in one partition. The second job reads that partition's output range, taken from the written end offsets, and partitions it at shift 12 with 6 bits.
+     - use case 5
+   * - ``uc5_wide``
+     - read share of 64-byte tuples at 4,096 partitions
+     - use case 5, R7
+   * - ``credit_overhead``
+     - block overhead in the write credit loop
+     - R6
+
+Each error test checks the status of the aborted job, the checker's rule on new
+requests after the error, and that every outstanding response was accepted
+before the completion. It then runs a clean job of the same tuple size and
+partition bits, with half of the partitions empty, and checks it byte for byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``error_count_pass``
+     - SLVERR on the middle read burst of the count pass and DECERR on its last burst, so no write is issued
+     - use case 6
+   * - ``error_drain_write``
+     - SLVERR on one of the last four output writes before the metadata, all issued after the last read beat. A clean run of the same job with fixed latency finds the write, and the test fails if the error lands elsewhere.
+     - use case 6
+   * - ``error_meta_write``
+     - SLVERR on the first metadata line at 4,096 partitions and on the last at 32 partitions
+     - use case 6
+   * - ``error_aw_held``
+     - AWREADY is held low during the scatter pass and the next B response is SLVERR while an AW waits. AWREADY returns 5 to 45 cycles later, and the held AW must be the only AW handshake after the error. Run with and without random backpressure.
+     - use case 6, R5
+   * - ``error_same_cycle``
+     - an R beat and a B response, both with an error, in one cycle, reported as ``READ_ERROR``
+     - use case 6
+   * - ``abort_then_empty``
+     - a write error mid-scatter with keys in a few partitions, then a job with keys only in their neighbours, so the partitions that were filling are empty. Run at 4,096 and 128 partitions.
+     - R4
+
+Reset tests check that every ready, valid and ``irq_o`` output is low in every
+cycle of the reset, including the first, because the reset is asynchronous.
+After the release, an AXI4-Lite write and a read are presented together in the
+first cycle and must complete once the block leaves reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``reset_idle``
+     - reset of the idle block with events, enables, staging words and two completions pending, then every register checked at its reset value, a second reset with a write and a read of one staging word in the first cycle, and a clean job
+     - use case 6, resets
+   * - ``reset_traffic``
+     - reset in the count pass, in the scatter pass and in the metadata writes, each at a cycle with a request presented and with a second job in the ring. The registers are checked, no request may follow for 300 cycles, and a clean job runs.
+     - use case 6, resets
+   * - ``reset_mid_job``
+     - reset at a random point of a job and a register write in the first cycle after the release
+     - use case 6, resets
+   * - ``cpl_full``
+     - 128 small jobs without a pop. Jobs 64 and 65 wait while the completion queue is full, with ``STATUS`` busy clear and none of their input read. The ring then fills, one more submit is dropped and sets ``EVENTS`` bit 2, job 64 runs only after a pop, and all 128 records come in order.
+     - ring wrap with completions unread
+   * - ``irq_sources``
+     - each ``EVENTS`` bit set alone, held low by its clear enable while the other enables are set, raising ``irq_o`` when enabled, kept by clearing the other bits and cleared by writing one
+     - registers
+   * - ``status_busy``
+     - ``STATUS`` busy polled during a job, set in every poll between the first read and the last write response, and clear when idle
+     - registers
+
+The remaining tests of the list cover the functional corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``smoke``, ``regs``, ``irq``
+     - identification, register access rules, events and the interrupt
+     - registers
+   * - ``zipf``
+     - Zipf 1.0 keys hashed into 1,024 partitions and a single-key job, rate printed
+     - use case 2
+   * - ``sweep_format``, ``sweep_bits``, ``sweep_shift``, ``sweep_addr``
+     - every tuple size, key width, mode, partition bits, shift and input offset
+     - parameter sweeps
+   * - ``short_job``, ``empty_parts``, ``one_bit``, ``straddle32``, ``zero_length``
+     - short jobs off a 32-byte boundary, empty partitions, one radix bit, hash bits across bit 32, zero length
+     - corner cases
+   * - ``slot7``, ``slot6_16b``
+     - two lanes of one partition crossing a line end
+     - R1
+   * - ``wrap``
+     - 1 and 2 bits over 20,000 tuples
+     - R2
+   * - ``meta_guard``
+     - guard regions around small metadata arrays
+     - R10
+   * - ``region_end``
+     - 3-tuple jobs at the end of a mapped region
+     - R11
+   * - ``backpressure``, ``back_to_back``, ``mixed``
+     - random latency and backpressure, twelve jobs at once, random jobs from a random initial state
+     - fabric model
+   * - ``invalid_desc``, ``ring_wrap``
+     - every validation code and its order, ring wrap with completions unread
+     - registers, ring wrap
+   * - ``write_error``, ``read_error``
+     - error responses at random points of a job
+     - use case 6
+
+Fabric hooks
+------------
+
+The error and reset tests steer the fabric model through two hooks. A monitor
+function is called in every cycle with the port sample, so a test can follow
+passes, writes and ``irq_o`` as they happen and arm an error at a chosen moment.
+A timed error sends one error response in the first cycle that presents every
+response it names (an R beat, a B response or both). With its AW hold set, it
+also holds AWREADY low and waits for a cycle in which an AW is waiting.
