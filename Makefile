@@ -14,7 +14,7 @@ PYTHON ?= python3
 
 # Shipped builds
 # Verilator takes only literals for -G, so each build carries its encoding too.
-BUILDS := contiguous
+BUILDS := contiguous paged
 BUILD_NAME_contiguous := BUILD_CONTIGUOUS
 BUILD_VALUE_contiguous := 1'b0
 BUILD_NAME_paged := BUILD_PAGED
@@ -25,6 +25,8 @@ include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/model/model.mk
 include tools/tools.mk
+include formal/formal.mk
+include dv/coverage/coverage.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
@@ -42,13 +44,16 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test synth synth-netlist format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test mutants synth synth-netlist format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
 	@echo "make elab         elaboration check of each shipped build by synthesis"
 	@echo "make test         testbench on the simulator and on Verilator"
+	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
+	@echo "make formal       SymbiYosys proofs of the queues, read manager and partition stage"
 	@echo "make synth        synthesis of the contiguous build for ASAP7 at the slow corner"
+	@echo "make mutants      one-line RTL faults against their tests"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
@@ -100,6 +105,10 @@ synth:
 	@$(MAKE) synth-netlist
 	@echo "synth: summary"
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Apply each one-line fault of the mutant table to a copy and run its tests
+mutants:
+	$(PYTHON) dv/mutants/run.py --binary-target $(SIM_BINARY) --fill-binary-target $(FILL_BINARY)
 
 format:
 	verible-verilog-format --inplace $(sort $(shell find rtl -name '*.sv'))

@@ -8,9 +8,14 @@
 #include <string>
 #include <vector>
 
+#include <unistd.h>
+
 #include "fill_bench.h"
 #include "fill_tests.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -24,6 +29,21 @@ uint64_t mix_seed(const std::string& name, uint64_t seed) {
   uint64_t hash = 1469598103934665603ull;
   for (char letter : name) hash = (hash ^ uint8_t(letter)) * 1099511628211ull;
   return hash ^ (seed * 0x9e3779b97f4a7c15ull);
+}
+
+// Save coverage into LHJ_COVERAGE_DIR, one file per run
+void save_coverage(VerilatedContext* context, const char* test, uint64_t seed) {
+#if VM_COVERAGE
+  const char* folder = std::getenv("LHJ_COVERAGE_DIR");
+  if (!folder || !*folder) return;
+  std::string path =
+      std::string(folder) + "/" + test + "_" + std::to_string(seed) + "_" + std::to_string(getpid()) + ".dat";
+  context->coveragep()->write(path);
+#else
+  (void)context;
+  (void)test;
+  (void)seed;
+#endif
 }
 
 }  // namespace
@@ -73,6 +93,7 @@ int main(int argc, char** argv) {
     bench.reset();
     selected->body(bench, bench.random());
     bench.idle_cycles(16);
+    save_coverage(context.get(), selected->name, seed);
     std::printf("PASS %s %llu (%llu cycles)\n", selected->name, (unsigned long long)seed,
                 (unsigned long long)bench.cycle());
     return 0;

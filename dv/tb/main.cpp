@@ -5,8 +5,27 @@
 #include <cstring>
 #include <string>
 
+#include <unistd.h>
+
 #include "harness.h"
 #include "tests.h"
+#if VM_COVERAGE
+#include "verilated.h"
+#include "verilated_cov.h"
+#endif
+
+// Save coverage into LHJ_COVERAGE_DIR, one file per run
+static void save_coverage(const char* test, uint64_t seed) {
+#if VM_COVERAGE
+  const char* folder = std::getenv("LHJ_COVERAGE_DIR");
+  if (!folder || !*folder) return;
+  std::string path = tb::format("%s/%s_%llu_%d.dat", folder, test, (unsigned long long)seed, (int)getpid());
+  Verilated::threadContextp()->coveragep()->write(path);
+#else
+  (void)test;
+  (void)seed;
+#endif
+}
 
 static int usage() {
   std::fprintf(stderr, "usage: lhj_tb --test NAME [--seed N] [+verilator+...]\n       lhj_tb --list\n");
@@ -46,6 +65,7 @@ int main(int argc, char** argv) {
     harness.reset();
     entry->run(harness);
     harness.step(20);
+    save_coverage(entry->name, seed);
     tb::progress(tb::format("PASS %s seed %llu at cycle %llu", entry->name, (unsigned long long)seed,
                             (unsigned long long)harness.cycle()));
     return 0;
