@@ -18,3 +18,14 @@ $(TB_BUILD_DIR)/lhj_tb: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_SOURCES) rtl/lhj.f
 	mkdir -p $(TB_BUILD_DIR)/obj
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD_DIR)/obj -o lhj_tb $(TB_SOURCES)
 	cp $(TB_BUILD_DIR)/obj/lhj_tb $@
+
+# Paged build of the testbench
+# The build parameter goes to the simulator as a literal, because -G takes no
+# package names. TB_PAGED_FLAGS serves any simulator that takes Verilator's flags.
+TB_PAGED_BUILD_DIR ?= build/verilator_paged
+TB_PAGED_FLAGS := "-GBUILD=$(or $(BUILD_VALUE_paged),1'b1)"
+
+$(TB_PAGED_BUILD_DIR)/lhj_tb: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_SOURCES) rtl/lhj.f
+	mkdir -p $(TB_PAGED_BUILD_DIR)/obj
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_PAGED_FLAGS) --Mdir $(TB_PAGED_BUILD_DIR)/obj -o lhj_tb $(TB_SOURCES)
+	cp $(TB_PAGED_BUILD_DIR)/obj/lhj_tb $@

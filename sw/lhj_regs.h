@@ -18,6 +18,15 @@
 #define LHJ_REG_CPL_HEAD_HI 0x094u
 #define LHJ_REG_CPL_POP     0x098u
 
+/* Page ring registers, paged build */
+#define LHJ_REG_PAGE_PUSH_LO   0x0A0u
+#define LHJ_REG_PAGE_PUSH_HI   0x0A4u
+#define LHJ_REG_PAGE_COUNT     0x0A8u
+#define LHJ_REG_PAGE_THRESHOLD 0x0ACu
+#define LHJ_REG_PAGE_HEAD_LO   0x0B0u
+#define LHJ_REG_PAGE_HEAD_HI   0x0B4u
+#define LHJ_REG_PAGE_DISCARD   0x0B8u
+
 /* Identification */
 #define LHJ_ID_VALUE      0x4C484A50u
 #define LHJ_VERSION_VALUE 0x00010000u
@@ -29,12 +38,16 @@
 #define LHJ_BUILD_INFO_CPL_DEPTH(v)    (((v) >> 24) & 0x7Fu)
 
 /* STATUS fields */
-#define LHJ_STATUS_BUSY (1u << 0)
+#define LHJ_STATUS_BUSY      (1u << 0)
+#define LHJ_STATUS_PAGE_WAIT (1u << 1)
 
 /* EVENTS and IRQ_ENABLE bits */
 #define LHJ_EVENT_COMPLETION      (1u << 0)
 #define LHJ_EVENT_JOB_ERROR       (1u << 1)
 #define LHJ_EVENT_SUBMIT_OVERFLOW (1u << 2)
+#define LHJ_EVENT_PAGE_LOW        (1u << 3)
+#define LHJ_EVENT_PAGE_OVERFLOW   (1u << 4)
+#define LHJ_EVENT_PAGE_MISMATCH   (1u << 5)
 
 /* Descriptor words */
 #define LHJ_DESC_IN_ADDR_LO   0u
@@ -64,6 +77,39 @@
 #define LHJ_TUPLE_16 1u
 #define LHJ_TUPLE_32 2u
 #define LHJ_TUPLE_64 3u
+
+/* Page size codes */
+#define LHJ_PAGE_4K  0u
+#define LHJ_PAGE_8K  1u
+#define LHJ_PAGE_16K 2u
+#define LHJ_PAGE_32K 3u
+#define LHJ_PAGE_64K 4u
+#define LHJ_PAGE_BYTES(code) (4096u << (code))
+
+/* Page ring fields */
+#define LHJ_PAGE_RING_DEPTH       256u
+#define LHJ_PAGE_COUNT_MASK       0x1FFu
+#define LHJ_PAGE_THRESHOLD_MASK   0x1FFu
+#define LHJ_PAGE_PUSH_LO(addr, code) (((unsigned)(addr) & 0xFFFFF000u) | ((unsigned)(code) & 0x7u))
+#define LHJ_PAGE_PUSH_HI(addr)       ((unsigned)((addr) >> 32) & 0xFFFFu)
+#define LHJ_PAGE_HEAD_ADDR_LO(lo)    ((lo) & 0xFFFFF000u)
+#define LHJ_PAGE_HEAD_SIZE(lo)       ((lo) & 0x7u)
+#define LHJ_PAGE_HEAD_ADDR_HI(hi)    ((hi) & 0xFFFFu)
+
+/* Page header, byte offsets */
+#define LHJ_PAGE_HDR_NEXT      0u
+#define LHJ_PAGE_HDR_COUNT     8u
+#define LHJ_PAGE_HDR_PARTITION 12u
+#define LHJ_PAGE_HDR_FLAGS     14u
+#define LHJ_PAGE_HDR_SIZE      15u
+#define LHJ_PAGE_HDR_BYTES     64u
+#define LHJ_PAGE_FLAG_LAST     (1u << 0)
+
+/* Directory entry, byte offsets */
+#define LHJ_DIR_HEAD        0u
+#define LHJ_DIR_COUNT       8u
+#define LHJ_DIR_PAGES       12u
+#define LHJ_DIR_ENTRY_BYTES 16u
 
 /* Completion record */
 #define LHJ_CPL_TAG(lo)    ((lo) & 0xFFFFu)

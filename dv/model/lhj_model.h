@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <map>
 #include <memory>
+#include <string>
 #include <unordered_map>
 #include <vector>
 
@@ -27,6 +28,15 @@ constexpr uint8_t kStatusBadHash = 0x06;
 constexpr uint8_t kStatusBadRange = 0x07;
 constexpr uint8_t kStatusReadError = 0x10;
 constexpr uint8_t kStatusWriteError = 0x11;
+
+enum class Build { Contiguous, Paged };
+
+// Paged build
+constexpr unsigned kPageRingDepth = 256;
+constexpr unsigned kPageCodeMax = 4;
+constexpr unsigned kPageHeaderBytes = 64;
+constexpr unsigned kDirectoryEntryBytes = 16;
+constexpr uint8_t kPageFlagLast = 0x01;
 
 struct Job {
   uint64_t in_addr = 0, out_addr = 0, meta_addr = 0;
@@ -52,6 +62,11 @@ struct Job {
   uint64_t in_bytes() const { return uint64_t(length) * tuple_bytes(); }
   uint64_t meta_array_stride() const;  // max(64, 4 * 2^bits)
   uint64_t meta_bytes() const { return 2 * meta_array_stride(); }
+
+  // Paged build sizes, for page codes 0 to 4
+  uint64_t page_bytes() const { return uint64_t(4096) << page_code; }
+  uint32_t page_tuples() const { return uint32_t((page_bytes() - kPageHeaderBytes) / tuple_bytes()); }
+  uint64_t directory_bytes() const { return uint64_t(kDirectoryEntryBytes) << bits; }
 };
 
 class SparseMemory {
@@ -90,15 +105,42 @@ struct Expected {
   std::vector<uint8_t> output;
   std::vector<uint8_t> meta;
   std::vector<uint8_t> meta_written;
+
+  // Paged build: tuples of a full page, pages per partition and their sum.
+  // The page addresses depend on timing, so a paged job leaves bytes, meta
+  // and meta_written empty and is checked with check_paged.
+  uint32_t page_tuples = 0;
+  std::vector<uint32_t> page_counts;
+  uint64_t pages_needed = 0;
 };
 
 struct ModelOptions {
   // Leave Expected::bytes empty for large jobs that are checked through
   // output and meta instead, because the map costs about 80 bytes a byte
   bool fill_byte_map = true;
+  Build build = Build::Contiguous;
+};
+
+// A free page as pushed into the ring
+struct RingPage {
+  uint64_t addr = 0;
+  unsigned size_code = 0;
+  bool operator==(const RingPage& other) const { return addr == other.addr && size_code == other.size_code; }
+};
+
+struct PagedFinding {
+  uint64_t addr;
+  std::string text;
+};
+
+struct PagedCheck {
+  std::vector<PagedFinding> findings;
+  std::vector<RingPage> used;
+  bool ok() const { return findings.empty(); }
 };
 
 uint8_t validate(const Job& job, unsigned partition_bits_max);
+uint8_t validate(const Job& job, unsigned partition_bits_max, Build build);
 unsigned partition_of(const Job& job, uint64_t key);
 uint64_t key_of(const Job& job, const SparseMemory& mem, uint32_t tuple_index);
 Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max);
@@ -108,9 +150,22 @@ Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_b
 // True when two of the input, output and metadata ranges share a byte, in
 // which case the spec leaves the output and metadata contents undefined
 bool ranges_overlap(const Job& job);
+bool ranges_overlap(const Job& job, Build build);
 
 // Look up the value a job must leave at addr, from output and meta
 bool expected_byte(const Job& job, const Expected& expected, uint64_t addr, uint8_t* value);
+
+// Check a completed paged job on the written memory. ring lists the pages
+// the ring offered the job, oldest first: those waiting at the start and
+// those pushed later, without dropped pushes. written holds the address of
+// every byte the job wrote, once per write.
+PagedCheck check_paged(const Job& job, const Expected& expected, const SparseMemory& mem,
+                       const std::vector<RingPage>& ring, const std::vector<uint64_t>& written);
+
+// Check an aborted paged job that took pages_taken pages: it may write only
+// those pages and its directory
+PagedCheck check_paged_bounds(const Job& job, const std::vector<RingPage>& ring, uint64_t pages_taken,
+                              const std::vector<uint64_t>& written);
 
 }  // namespace lhj
 

@@ -1,5 +1,6 @@
 // Reference model self-test
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <functional>
@@ -519,6 +520,334 @@ void input_layout(Context& t) {
   t.check(ok, "uniform 64-byte tuples take eight draws each");
 }
 
+// Paged build
+
+const lhj::ModelOptions kPagedOptions = [] {
+  lhj::ModelOptions options;
+  options.build = lhj::Build::Paged;
+  return options;
+}();
+
+void put_le(SparseMemory& mem, std::vector<uint64_t>& written, uint64_t addr, uint64_t value, unsigned size) {
+  for (unsigned i = 0; i < size; ++i) {
+    mem.write(addr + i, uint8_t(value >> (8 * i)));
+    written.push_back(addr + i);
+  }
+}
+
+// Lay a paged job out by hand, taking ring pages in input order of need
+void lay_out_pages(const Job& job, const Expected& expected, const std::vector<lhj::RingPage>& ring,
+                   SparseMemory& mem, std::vector<uint64_t>& written) {
+  const unsigned size = job.tuple_bytes();
+  const uint32_t capacity = job.page_tuples();
+  std::vector<lhj::RingPage> free_pages;
+  for (const auto& page : ring)
+    if (page.size_code == job.page_code) free_pages.push_back(page);
+  size_t next_page = 0;
+
+  std::vector<std::vector<uint64_t>> chains(job.partitions());
+  std::vector<uint32_t> filled(job.partitions(), 0), starts(job.partitions(), 0);
+  for (unsigned p = 1; p < job.partitions(); ++p) starts[p] = starts[p - 1] + expected.counts[p - 1];
+  std::vector<uint32_t> cursor = starts;
+  for (uint32_t i = 0; i < job.length; ++i) {
+    const unsigned p = expected.partition_of_tuple[i];
+    if (chains[p].empty() || filled[p] == capacity) {
+      chains[p].push_back(free_pages.at(next_page++).addr);
+      filled[p] = 0;
+    }
+    const uint64_t addr = chains[p].back() + 64 + uint64_t(filled[p]++) * size;
+    const uint32_t slot = cursor[p]++;
+    for (unsigned b = 0; b < size; ++b) {
+      mem.write(addr + b, expected.output[size_t(slot) * size + b]);
+      written.push_back(addr + b);
+    }
+  }
+
+  // Write headers and the directory
+  for (unsigned p = 0; p < job.partitions(); ++p) {
+    const auto& chain = chains[p];
+    for (size_t k = 0; k < chain.size(); ++k) {
+      const bool last = k + 1 == chain.size();
+      put_le(mem, written, chain[k], last ? 0 : chain[k + 1], 8);
+      put_le(mem, written, chain[k] + 8, last ? expected.counts[p] - capacity * (chain.size() - 1) : capacity, 4);
+      put_le(mem, written, chain[k] + 12, p, 2);
+      put_le(mem, written, chain[k] + 14, last ? 1 : 0, 1);
+      put_le(mem, written, chain[k] + 15, job.page_code, 1);
+      put_le(mem, written, chain[k] + 16, 0, 8);
+      for (unsigned b = 24; b < 64; b += 8) put_le(mem, written, chain[k] + b, 0, 8);
+    }
+    const uint64_t entry = job.meta_addr + 16ull * p;
+    put_le(mem, written, entry, chain.empty() ? 0 : chain[0], 8);
+    put_le(mem, written, entry + 8, expected.counts[p], 4);
+    put_le(mem, written, entry + 12, chain.size(), 4);
+  }
+}
+
+Job paged_job(unsigned page_code, unsigned tuple_code, unsigned bits, uint32_t length) {
+  Job job = base_job();
+  job.page_code = page_code;
+  job.tuple_code = tuple_code;
+  job.bits = bits;
+  job.length = length;
+  job.out_addr = 0x20000008;
+  return job;
+}
+
+std::vector<lhj::RingPage> page_run(uint64_t base, unsigned count, unsigned code, unsigned stride_pages) {
+  std::vector<lhj::RingPage> pages;
+  for (unsigned i = 0; i < count; ++i) pages.push_back({base + uint64_t(i) * stride_pages * 4096, code});
+  return pages;
+}
+
+void paged_validation(Context& t) {
+  const lhj::Build paged = lhj::Build::Paged;
+  Job job = paged_job(0, 0, 4, 10);
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "misaligned output address ignored");
+  t.check(lhj::validate(job, 12) == lhj::kStatusBadOutAddr, "contiguous still checks the output address");
+  for (unsigned code = 0; code < 8; ++code) {
+    job.page_code = code;
+    uint8_t want = code <= 4 ? lhj::kStatusOk : lhj::kStatusBadPage;
+    t.check(lhj::validate(job, 12, paged) == want, "page code " + std::to_string(code));
+  }
+
+  // Break every field, then mend them one at a time
+  job = paged_job(6, 5, 0, 2);
+  job.meta_addr = 0x30000020;
+  job.hash_mode = true;
+  job.hash_const = 4;
+  job.in_addr = kTop - 8;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadBits, "paged order BAD_BITS");
+  job.bits = 2;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadTuple, "paged order BAD_TUPLE");
+  job.tuple_code = 0;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadPage, "paged order BAD_PAGE");
+  job.page_code = 4;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadMetaAddr, "paged order BAD_META_ADDR");
+  job.meta_addr = 0x30000000;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadHash, "paged order BAD_HASH");
+  job.hash_const = 5;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadRange, "paged order BAD_RANGE");
+  job.length = 1;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "paged order all mended");
+
+  // Directory range is 16 bytes an entry, without the contiguous floor
+  job = paged_job(0, 0, 1, 3);
+  job.meta_addr = kTop - 64;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "directory of 2 entries in the last line");
+  job.bits = 2;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "directory of 4 entries ends at 2^48");
+  job.bits = 3;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadRange, "directory of 8 entries past 2^48");
+  job.bits = 12;
+  job.meta_addr = kTop - 65536;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "directory of 4096 entries ends at 2^48");
+  job.meta_addr += 64;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusBadRange, "directory of 4096 entries 64 over");
+
+  // No output range
+  job = paged_job(0, 3, 3, 1000);
+  job.out_addr = kTop - 64;
+  t.check(lhj::validate(job, 12, paged) == lhj::kStatusOk, "output range ignored");
+  job.in_addr = job.meta_addr + 8 * 16 - 1;
+  t.check(lhj::ranges_overlap(job, paged), "input reaches the directory");
+  job.in_addr += 1;
+  t.check(!lhj::ranges_overlap(job, paged), "input right after the directory");
+}
+
+void paged_counts(Context& t) {
+  const uint32_t capacity[4][5] = {{504, 1016, 2040, 4088, 8184},
+                                   {252, 508, 1020, 2044, 4092},
+                                   {126, 254, 510, 1022, 2046},
+                                   {63, 127, 255, 511, 1023}};
+  bool sizes = true;
+  for (unsigned tuple = 0; tuple < 4; ++tuple)
+    for (unsigned page = 0; page <= 4; ++page) sizes &= paged_job(page, tuple, 1, 0).page_tuples() == capacity[tuple][page];
+  t.check(sizes, "page capacity for every tuple and page size");
+
+  Job job = paged_job(0, 3, 2, 200);
+  SparseMemory mem;
+  std::vector<uint32_t> parts;
+  for (uint32_t i = 0; i < 200; ++i) parts.push_back(i < 130 ? 1 : (i < 193 ? 3 : 1));
+  for (uint32_t i = 0; i < 200; ++i) {
+    const uint64_t key = parts[i];
+    for (unsigned b = 0; b < 64; ++b) mem.write(job.in_addr + 64 * i + b, b < 8 ? uint8_t(key >> (8 * b)) : uint8_t(i + b));
+  }
+  Expected expected = lhj::run_model(job, mem, 12, kPagedOptions);
+  t.check(expected.status == lhj::kStatusOk && expected.count == 200, "paged status and count");
+  t.check(expected.counts == std::vector<uint32_t>({0, 137, 0, 63}), "paged counts");
+  t.check(expected.page_counts == std::vector<uint32_t>({0, 3, 0, 1}), "pages per partition");
+  t.check(expected.pages_needed == 4 && expected.page_tuples == 63, "pages needed");
+  t.check(expected.bytes.empty() && expected.meta.empty(), "paged job has no byte map");
+  uint8_t value = 0;
+  t.check(!lhj::expected_byte(job, expected, job.out_addr, &value), "no expected byte in the paged build");
+  Job aligned = job;
+  aligned.out_addr = 0x20000000;
+  t.check(expected.output == lhj::run_model(aligned, mem, 12).output, "paged tuple order equals the contiguous array");
+
+  job.length = 0;
+  expected = lhj::run_model(job, mem, 12, kPagedOptions);
+  t.check(expected.pages_needed == 0 && expected.page_counts == std::vector<uint32_t>(4, 0), "zero length takes no page");
+}
+
+struct PagedSetup {
+  Job job;
+  Expected expected;
+  std::vector<lhj::RingPage> ring;
+  SparseMemory mem;
+  std::vector<uint64_t> written;
+};
+
+void build_setup(PagedSetup& s, uint64_t seed) {
+  lhj::fill_input(s.mem, s.job, seed, lhj::StimSpec{});
+  s.expected = lhj::run_model(s.job, s.mem, 12, kPagedOptions);
+  lay_out_pages(s.job, s.expected, s.ring, s.mem, s.written);
+}
+
+std::string first_finding(const lhj::PagedCheck& check) {
+  return check.findings.empty() ? std::string("none") : check.findings.front().text;
+}
+
+void paged_checker_clean(Context& t) {
+  for (unsigned page = 0; page <= 4; ++page)
+    for (unsigned tuple = 0; tuple < 4; ++tuple) {
+      PagedSetup s;
+      s.job = paged_job(page, tuple, 1 + (page + tuple) % 6, 3000 + 500 * tuple);
+      s.job.hash_mode = true;
+      s.job.hash_const = 0x9E3779B97F4A7C15ull;
+      s.job.shift = 50;
+      // Interleave pages of another size, which the job skips
+      for (unsigned i = 0; i < 120; ++i) {
+        s.ring.push_back({0x40000000ull + 0x100000ull * i + 0x3000, page});
+        if (i % 7 == 3) s.ring.push_back({0x50000000ull + 0x100000ull * i, (page + 1) % 5});
+      }
+      build_setup(s, 11 + page * 4 + tuple);
+      lhj::PagedCheck check = lhj::check_paged(s.job, s.expected, s.mem, s.ring, s.written);
+      t.check(check.ok(), "clean layout page " + std::to_string(page) + " tuple " + std::to_string(tuple) + ": " +
+                              first_finding(check));
+      t.check(check.used.size() == s.expected.pages_needed, "used pages listed");
+    }
+
+  // Put the page at address zero inside a chain
+  PagedSetup s;
+  s.job = paged_job(0, 0, 1, 3000);
+  s.job.shift = 60;
+  s.ring = page_run(0x40000000ull, 2, 0, 1);
+  s.ring.push_back({0, 0});
+  for (const auto& page : page_run(0x40010000ull, 10, 0, 1)) s.ring.push_back(page);
+  build_setup(s, 5);
+  lhj::PagedCheck check = lhj::check_paged(s.job, s.expected, s.mem, s.ring, s.written);
+  t.check(check.ok(), "page at address zero inside a chain: " + first_finding(check));
+
+  // Leave the directory empty for a zero-length job
+  PagedSetup empty;
+  empty.job = paged_job(2, 0, 2, 0);
+  build_setup(empty, 1);
+  check = lhj::check_paged(empty.job, empty.expected, empty.mem, {}, empty.written);
+  t.check(check.ok() && empty.written.size() == 64, "zero length writes a zero directory only: " + first_finding(check));
+}
+
+void paged_checker_faults(Context& t) {
+  auto fresh = [](unsigned bits) {
+    PagedSetup s;
+    s.job = paged_job(0, 1, bits, 2000);
+    s.ring = page_run(0x40000000ull, 40, 0, 2);
+    build_setup(s, 77);
+    return s;
+  };
+  auto must_find = [&](PagedSetup& s, const std::string& what) {
+    lhj::PagedCheck check = lhj::check_paged(s.job, s.expected, s.mem, s.ring, s.written);
+    t.check(!check.ok(), "checker misses " + what);
+  };
+  PagedSetup base = fresh(3);
+  const uint64_t head = base.ring[0].addr;
+  t.check(lhj::check_paged(base.job, base.expected, base.mem, base.ring, base.written).ok(), "fault base is clean");
+
+  PagedSetup s = fresh(3);
+  s.mem.write(head + 64 + 5, uint8_t(s.mem.read(head + 64 + 5) ^ 1));
+  must_find(s, "a wrong tuple byte");
+  s = fresh(3);
+  s.mem.write(head + 14, 1);
+  must_find(s, "an early last-page flag");
+  s = fresh(3);
+  s.mem.write(head + 12, uint8_t(s.mem.read(head + 12) + 1));
+  must_find(s, "a wrong header partition");
+  s = fresh(3);
+  s.mem.write(head + 15, 1);
+  must_find(s, "a wrong size code");
+  s = fresh(3);
+  s.mem.write(head + 40, 1);
+  must_find(s, "a nonzero header byte");
+  s = fresh(3);
+  s.mem.write(head + 8, uint8_t(s.mem.read(head + 8) - 1));
+  must_find(s, "a wrong header tuple count");
+  s = fresh(3);
+  s.mem.write(s.job.meta_addr + 8, uint8_t(s.mem.read(s.job.meta_addr + 8) + 1));
+  must_find(s, "a wrong directory count");
+  s = fresh(3);
+  s.mem.write(s.job.meta_addr + 12, uint8_t(s.mem.read(s.job.meta_addr + 12) + 1));
+  must_find(s, "a wrong directory page count");
+  s = fresh(3);
+  s.written.push_back(s.job.meta_addr + 16 * 8);
+  must_find(s, "a write past the directory");
+  s = fresh(1);
+  s.written.push_back(s.job.meta_addr + 40);
+  must_find(s, "a write in the directory line beyond two entries");
+  s = fresh(3);
+  s.written.push_back(s.ring.back().addr + 100);
+  must_find(s, "a write into a page the job did not take");
+  s = fresh(3);
+  s.written.push_back(head + 200);
+  must_find(s, "a byte written twice");
+  s = fresh(3);
+  s.written.erase(std::find(s.written.begin(), s.written.end(), head + 70));
+  must_find(s, "a tuple byte never written");
+  s = fresh(3);
+  s.written.erase(std::find(s.written.begin(), s.written.end(), head + 30));
+  must_find(s, "a header byte never written");
+
+  // Swap the first two pages in the ring, so the chains use the wrong order
+  s = fresh(3);
+  std::swap(s.ring[0], s.ring[s.expected.pages_needed]);
+  must_find(s, "a page beyond the first K");
+
+  // Point a chain at a page of another partition
+  s = fresh(3);
+  unsigned first = 0, second = 0;
+  while (s.expected.counts[first] == 0) ++first;
+  second = first + 1;
+  while (s.expected.counts[second] == 0) ++second;
+  for (unsigned b = 0; b < 8; ++b) s.mem.write(s.job.meta_addr + 16 * second + b, s.mem.read(s.job.meta_addr + 16 * first + b));
+  must_find(s, "two partitions sharing a page");
+
+  // Clear the last-page flag, leaving a zero next address at the end of a chain
+  s = fresh(1);
+  auto read64 = [&](uint64_t addr) {
+    uint64_t value = 0;
+    for (unsigned b = 0; b < 8; ++b) value |= uint64_t(s.mem.read(addr + b)) << (8 * b);
+    return value;
+  };
+  uint64_t tail = read64(s.job.meta_addr);
+  for (uint32_t k = 1; k < s.expected.page_counts[0]; ++k) tail = read64(tail);
+  t.check(s.mem.read(tail + 14) == 1 && read64(tail) == 0, "last page of partition 0 found");
+  s.mem.write(tail + 14, 0);
+  must_find(s, "a chain without its last-page flag");
+
+  // Reject any write of a rejected job
+  s = fresh(3);
+  s.job.page_code = 6;
+  s.expected = lhj::run_model(s.job, s.mem, 12, kPagedOptions);
+  t.check(s.expected.status == lhj::kStatusBadPage, "page code 6 rejected");
+  must_find(s, "writes of a rejected job");
+  s.written.clear();
+  t.check(lhj::check_paged(s.job, s.expected, s.mem, s.ring, s.written).ok(), "rejected job without writes");
+
+  // Bound an aborted job by the pages it took
+  s = fresh(3);
+  t.check(lhj::check_paged_bounds(s.job, s.ring, s.expected.pages_needed, s.written).ok(), "abort bounds hold");
+  t.check(!lhj::check_paged_bounds(s.job, s.ring, s.expected.pages_needed - 1, s.written).ok(),
+          "abort bounds catch a page beyond those taken");
+}
+
 // Speed
 
 void large_job_speed(Context& t) {
@@ -556,6 +885,10 @@ int main() {
       {"random numbers", random_numbers},
       {"Zipf ranks", zipf_ranks},
       {"input layout", input_layout},
+      {"paged validation", paged_validation},
+      {"paged counts", paged_counts},
+      {"paged checker on clean layouts", paged_checker_clean},
+      {"paged checker faults", paged_checker_faults},
       {"large job speed", large_job_speed},
   };
 
