@@ -43,3 +43,12 @@ synth-netlist:
 	  | tee $(SYNTH_DIR)/synth.log
 	@if grep -q '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log; then \
 	  echo "synth: constraints were not applied, see $(SYNTH_DIR)/synth.log" >&2; exit 1; fi
+
+# Simulator build of the paged testbench
+SIM_PAGED_DIR := build/sim_paged
+SIM_PAGED_BINARY := $(SIM_PAGED_DIR)/lhj_tb
+
+$(SIM_PAGED_BINARY): $(TB_SOURCES) $(RTL_FILES)
+	@mkdir -p $(SIM_PAGED_DIR)
+	@echo "sim: building $@"
+	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) $(TB_VERILATOR_FLAGS) $(TB_PAGED_FLAGS) -Mdir $(SIM_PAGED_DIR) -o lhj_tb $(TB_SOURCES)
