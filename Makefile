@@ -77,7 +77,7 @@ MODEL_DUMP := build/model/lhj_model_dump
 FILL_BINARY := build/fill_tb/lhj_fill_tb
 
 test:
-	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) \
+	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SIM_PAGED_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) \
 	  || { echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p build/test
 	@status=0; \
@@ -91,12 +91,15 @@ test:
 	echo "test: top-level list on $(FULL_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 \
 	  | tee build/test/full.log || status=1; \
+	echo "test: paged list on $(SIM_PAGED_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(SIM_PAGED_BINARY) --list dv/tests/paged_tests.txt \
+	  --log-dir build/test/paged --jobs $(JOBS) 2>&1 | tee build/test/paged.log || status=1; \
 	echo "test: smoke tests on $(SMOKE_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
 	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
 	  | tee build/test/smoke.log || status=1; \
 	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log \
-	  build/test/full.log build/test/smoke.log || status=1; \
+	  build/test/full.log build/test/paged.log build/test/smoke.log || status=1; \
 	exit $$status
 
 # Synthesis of the full-size contiguous build with the RAM macros

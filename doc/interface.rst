@@ -457,7 +457,7 @@ except the last is full.
    * - 12 to 13
      - partition number
    * - 14
-     - flags: bit 0 is set in the last page of the chain
+     - flags: bit 0 is set in the last page of the chain, bits 7 to 1 are zero
    * - 15
      - page size code
    * - 16 to 63
@@ -474,7 +474,14 @@ waits, and so does the rest of the job. A waiting write is issued within 32
 cycles of the ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` write handshake that puts a
 usable page at the head. While the head page has another size, ``STATUS`` bit 1
 and ``EVENTS`` bit 5 are set, and you remove the page with ``PAGE_DISCARD``
-after reading it from ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``.
+after reading it from ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``. Both bits stay
+clear while no job waits for a page. ``PAGE_PUSH_LO`` ignores bits 11 to 3, and
+``PAGE_PUSH_HI`` reads zero in bits 31 to 16. Pages must not overlap the input
+range, the directory or each other, and a page's last byte must lie below 2^48.
+
+A job rejected by validation takes no page. A job aborted by an error keeps the
+pages it has taken, so they are no longer in the ring, and you push them again
+if you want to reuse them.
 
 Directory. After the last data write, the block writes the headers of the last
 pages and a directory of ``2^bits`` entries of 16 bytes at the metadata address:
@@ -495,7 +502,9 @@ You detect an empty partition by its tuple count, not by its page address.
 Below 4 partitions the directory does not fill its 64-byte line, and the bytes
 of the line beyond it are not written.
 
-Writes. Every data write of the paged build lies in lines 1 onward of a page
+Writes. The rules of the Writes section hold for the paged build too, so strobes
+cover exactly the tuple bytes written. Every data write of the paged build lies
+in lines 1 onward of a page
 that the job took, and every header write is line 0 of such a page. No byte
 outside the pages that the job took and the directory is written. A job of zero
 tuples takes no page and writes only its directory, which is all zero.
