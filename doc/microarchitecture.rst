@@ -157,13 +157,19 @@ bytes. Up to 16 bursts are outstanding, each owning one 16-beat slot of the
 reorder buffer and the ARID of that slot. An AR is issued only when its slot is
 free, so RREADY is high outside reset. Beats leave the reorder buffer in address
 order through a byte rotator that removes the start offset, and the slot is freed
-when its last beat leaves.
+when its last beat leaves. The beat leaves rd from an output register. An AR is
+presented at most every other cycle, which is ample for 16-beat bursts.
 
 ``lhj_hash`` computes ``(f(key) >> shift) & (2^bits - 1)`` in four stages for
 both modes. The key is the first 4 or 8 bytes of the tuple. In radix mode
 ``f(key)`` is the key, zero-extended. In hash mode it is the low 64 bits of
-``key * hash_const``, split into 16 x 16 partial products in stage 1, reduced in
-stages 2 and 3 and added in stage 4.
+``key * hash_const``. Radix mode multiplies by one, so both modes share the
+pipeline: the 16 x 16 digit products in stage 1, the reduction to two rows and
+the low 32-bit add in stage 2, the high 32-bit add in stage 3, and the shift,
+mask and lane inheritance in stage 4. The per-job multiplier, key width, shift
+and mask are held in registers that follow the job configuration one cycle
+late, which is safe because a pass starts several cycles after the
+configuration is loaded.
 
 ``lhj_hist`` keeps 2^PARTITION_BITS_MAX 32-bit counters in eight 1R1W banks
 (partition p in bank ``p % 8``, row ``p / 8``). It counts tuple starts in

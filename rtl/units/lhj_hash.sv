@@ -55,17 +55,19 @@ module lhj_hash
   } products_t;
 
   typedef struct packed {
-    logic [KEY_W-1:0] sum;
-    logic [KEY_W-1:0] carry;
-    logic [KEY_W-1:0] spare;
-  } reduced_t;
-
-  typedef struct packed {
     logic [HALF_W-1:0] sum_high;
     logic [HALF_W-1:0] carry_high;
     logic              carry_low;
     logic [HALF_W-1:0] low;
-  } split_t;
+  } reduced_t;
+
+  // Per-job settings, held in registers near their loads
+  typedef struct packed {
+    logic [KEY_W-1:0]   multiplier;
+    logic               key_high;
+    logic [SHIFT_W-1:0] shift;
+    logic [PART_W-1:0]  mask;
+  } settings_t;
 
   typedef struct packed {
     logic [LANES-1:0][LANE_W-1:0] data;
@@ -84,6 +86,39 @@ module lhj_hash
     return {sum, carry};
   endfunction
 
+  // Add two rows with a parallel-prefix carry network
+  function automatic logic [KEY_W-1:0] add(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic [KEY_W-1:0] carry_generate;
+    logic [KEY_W-1:0] carry_propagate;
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int unsigned span = 1; span < KEY_W; span = span * 2) begin
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << span));
+      carry_propagate = carry_propagate & (carry_propagate << span);
+    end
+    return a ^ b ^ (carry_generate << 1);
+  endfunction
+
+  // Multiply two digits
+  // Synthesis ends a product written as an operator in a ripple-carry adder,
+  // which does not fit the cycle, so the rows, the tree of 4:2 compressors and
+  // a prefix adder are written out.
+  function automatic logic [2*DIGIT_W-1:0] multiply(logic [DIGIT_W-1:0] a, logic [DIGIT_W-1:0] b);
+    logic [DIGIT_W-1:0][KEY_W-1:0] row;
+    for (int unsigned index = 0; index < DIGIT_W; index++) begin
+      row[index] = b[index] ? KEY_W'(a) << index : '0;
+    end
+    for (int unsigned count = DIGIT_W; count > 2; count = count / 2) begin
+      for (int unsigned group = 0; group < count / 4; group++) begin
+        logic [KEY_W-1:0] sum;
+        logic [KEY_W-1:0] carry;
+        {sum, carry} = csa(row[4*group], row[4*group+1], row[4*group+2]);
+        {row[2*group], row[2*group+1]} = csa(sum, carry, row[4*group+3]);
+      end
+    end
+    return (2 * DIGIT_W)'(add(row[0], row[1]));
+  endfunction
+
   logic accept;
   logic enter;
   logic push;
@@ -91,8 +126,8 @@ module lhj_hash
   logic pop;
   logic [OUT_COUNT_W-1:0] credit_q;
   logic [OUT_COUNT_W-1:0] out_count;
-  logic [KEY_W-1:0] multiplier;
-  logic [PART_W-1:0] mask;
+  settings_t settings_d;
+  settings_t settings_q;
 
   // Stage registers
   logic stage1_valid_q;
@@ -105,11 +140,10 @@ module lhj_hash
   products_t [LANES-1:0] products_q;
   reduced_t [LANES-1:0] reduced_d;
   reduced_t [LANES-1:0] reduced_q;
-  split_t [LANES-1:0] split_d;
-  split_t [LANES-1:0] split_q;
+  logic [LANES-1:0][KEY_W-1:0] hashed_d;
+  logic [LANES-1:0][KEY_W-1:0] hashed_q;
 
   // Result
-  logic [LANES-1:0][KEY_W-1:0] hashed;
   logic [LANES-1:0][PART_W-1:0] computed;
   logic [LANES-1:0][SOURCE_W-1:0] source;
   logic [LANES-1:0][PART_W-1:0] inherited;
@@ -134,77 +168,95 @@ module lhj_hash
   end
 
   // Radix mode multiplies by one, so both modes share the pipeline and latency.
-  assign multiplier = (cfg_i.mode == MODE_HASH) ? cfg_i.hash_const : KEY_W'(1);
+  assign settings_d.multiplier = (cfg_i.mode == MODE_HASH) ? cfg_i.hash_const : KEY_W'(1);
+  assign settings_d.key_high = (cfg_i.key_width == KEY_64);
+  assign settings_d.shift = cfg_i.shift;
+  assign settings_d.mask = ~(PART_W'({PART_W{1'b1}}) << cfg_i.part_bits);
 
-  // Form the partial products
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [KEY_W-1:0] key;
-      logic [3:0][DIGIT_W-1:0] a;
-      logic [3:0][DIGIT_W-1:0] b;
-      key = (cfg_i.key_width == KEY_64) ? beat_i.data[lane] : KEY_W'(beat_i.data[lane][HALF_W-1:0]);
-      a = key;
-      b = multiplier;
-      products_d[lane].p00 = a[0] * b[0];
-      products_d[lane].p01 = a[0] * b[1];
-      products_d[lane].p10 = a[1] * b[0];
-      products_d[lane].p02 = a[0] * b[2];
-      products_d[lane].p11 = a[1] * b[1];
-      products_d[lane].p20 = a[2] * b[0];
-      products_d[lane].p03 = DIGIT_W'(a[0] * b[3]);
-      products_d[lane].p12 = DIGIT_W'(a[1] * b[2]);
-      products_d[lane].p21 = DIGIT_W'(a[2] * b[1]);
-      products_d[lane].p30 = DIGIT_W'(a[3] * b[0]);
+  // The settings follow the job registers one cycle late. A pass starts several
+  // cycles after the job is loaded, and SettingsCurrent_A checks that no beat
+  // meets a stale value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settings_q <= '0;
+    end else begin
+      settings_q <= settings_d;
     end
   end
 
-  // Reduce seven rows to three
+  // Form the partial products
+  // A 32-bit key clears its upper digits in stage 2, which has time to spare.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [3:0][DIGIT_W-1:0] a;
+      logic [3:0][DIGIT_W-1:0] b;
+      a = beat_i.data[lane];
+      b = settings_q.multiplier;
+      products_d[lane].p00 = multiply(a[0], b[0]);
+      products_d[lane].p01 = multiply(a[0], b[1]);
+      products_d[lane].p10 = multiply(a[1], b[0]);
+      products_d[lane].p02 = multiply(a[0], b[2]);
+      products_d[lane].p11 = multiply(a[1], b[1]);
+      products_d[lane].p20 = multiply(a[2], b[0]);
+      products_d[lane].p03 = DIGIT_W'(multiply(a[0], b[3]));
+      products_d[lane].p12 = DIGIT_W'(multiply(a[1], b[2]));
+      products_d[lane].p21 = DIGIT_W'(multiply(a[2], b[1]));
+      products_d[lane].p30 = DIGIT_W'(multiply(a[3], b[0]));
+    end
+  end
+
+  // Reduce seven rows to two and add the low half
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [ROWS-1:0][KEY_W-1:0] row;
+      logic [2*DIGIT_W-1:0] p20;
+      logic [DIGIT_W-1:0] p21;
+      logic [DIGIT_W-1:0] p30;
       logic [KEY_W-1:0] sum_a;
       logic [KEY_W-1:0] carry_a;
       logic [KEY_W-1:0] sum_b;
       logic [KEY_W-1:0] carry_b;
       logic [KEY_W-1:0] sum_c;
       logic [KEY_W-1:0] carry_c;
+      logic [KEY_W-1:0] sum_d;
+      logic [KEY_W-1:0] carry_d;
+      logic [KEY_W-1:0] sum;
+      logic [KEY_W-1:0] carry;
+      p20 = settings_q.key_high ? products_q[lane].p20 : '0;
+      p21 = settings_q.key_high ? products_q[lane].p21 : '0;
+      p30 = settings_q.key_high ? products_q[lane].p30 : '0;
       row[0] = {products_q[lane].p11, products_q[lane].p00};
       row[1] = {products_q[lane].p03, products_q[lane].p01, DIGIT_W'(0)};
-      row[2] = {products_q[lane].p30, products_q[lane].p10, DIGIT_W'(0)};
+      row[2] = {p30, products_q[lane].p10, DIGIT_W'(0)};
       row[3] = {products_q[lane].p02, HALF_W'(0)};
-      row[4] = {products_q[lane].p20, HALF_W'(0)};
+      row[4] = {p20, HALF_W'(0)};
       row[5] = {products_q[lane].p12, (KEY_W - DIGIT_W)'(0)};
-      row[6] = {products_q[lane].p21, (KEY_W - DIGIT_W)'(0)};
+      row[6] = {p21, (KEY_W - DIGIT_W)'(0)};
       {sum_a, carry_a} = csa(row[0], row[1], row[2]);
       {sum_b, carry_b} = csa(row[3], row[4], row[5]);
       {sum_c, carry_c} = csa(sum_a, carry_a, sum_b);
-      {reduced_d[lane].sum, reduced_d[lane].carry} = csa(sum_c, carry_c, carry_b);
-      reduced_d[lane].spare = row[6];
-    end
-  end
-
-  // Reduce to two rows and add the low half
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [KEY_W-1:0] sum;
-      logic [KEY_W-1:0] carry;
-      {sum, carry} = csa(reduced_q[lane].sum, reduced_q[lane].carry, reduced_q[lane].spare);
-      {split_d[lane].carry_low, split_d[lane].low} = (HALF_W + 1)'(sum[HALF_W-1:0]) +
+      {sum_d, carry_d} = csa(sum_c, carry_c, carry_b);
+      {sum, carry} = csa(sum_d, carry_d, row[6]);
+      {reduced_d[lane].carry_low, reduced_d[lane].low} = (HALF_W + 1)'(sum[HALF_W-1:0]) +
           (HALF_W + 1)'(carry[HALF_W-1:0]);
-      split_d[lane].sum_high = sum[KEY_W-1:HALF_W];
-      split_d[lane].carry_high = carry[KEY_W-1:HALF_W];
+      reduced_d[lane].sum_high = sum[KEY_W-1:HALF_W];
+      reduced_d[lane].carry_high = carry[KEY_W-1:HALF_W];
     end
   end
 
-  // Add the high half, shift and mask
-  assign mask = ~(PART_W'({PART_W{1'b1}}) << cfg_i.part_bits);
-
+  // Add the high half
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      hashed[lane][HALF_W-1:0] = split_q[lane].low;
-      hashed[lane][KEY_W-1:HALF_W] = split_q[lane].sum_high + split_q[lane].carry_high +
-          HALF_W'(split_q[lane].carry_low);
-      computed[lane] = PART_W'(hashed[lane] >> cfg_i.shift) & mask;
+      hashed_d[lane][HALF_W-1:0] = reduced_q[lane].low;
+      hashed_d[lane][KEY_W-1:HALF_W] = reduced_q[lane].sum_high + reduced_q[lane].carry_high +
+          HALF_W'(reduced_q[lane].carry_low);
+    end
+  end
+
+  // Shift and mask
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      computed[lane] = PART_W'(hashed_q[lane] >> settings_q.shift) & settings_q.mask;
     end
   end
 
@@ -244,8 +296,9 @@ module lhj_hash
     end
   end
 
+  // The abort only clears the valid bits, which keeps it off the data enables.
   always_ff @(posedge clk_i) begin
-    if (enter) begin
+    if (accept) begin
       stage1_q.data <= beat_i.data;
       stage1_q.lane_valid <= beat_i.lane_valid;
       stage1_q.tuple_start <= beat_i.tuple_start;
@@ -258,7 +311,7 @@ module lhj_hash
     end
     if (stage2_valid_q) begin
       stage3_q <= stage2_q;
-      split_q  <= split_d;
+      hashed_q <= hashed_d;
     end
   end
 
@@ -305,17 +358,20 @@ module lhj_hash
   logic [31:0] credit_sum;
   logic beat_stall;
   logic part_stall;
+  logic in_flight;
 
   assign credit_sum = 32'(credit_q) + 32'(out_count) + 32'(stage1_valid_q) +
       32'(stage2_valid_q) + 32'(stage3_valid_q);
   assign beat_stall = beat_valid_i && !beat_ready_o && !abort_i;
   assign part_stall = part_valid_o && !part_ready_i && !abort_i;
+  assign in_flight = beat_valid_i || stage1_valid_q || stage2_valid_q || stage3_valid_q;
 `endif
 
   `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
   `LHJ_ASSERT(NoPushWhenFull_A, push |-> out_room)
   `LHJ_ASSERT(BeatStable_A, beat_stall |=> beat_valid_i && $stable(beat_i))
   `LHJ_ASSERT(PartStable_A, part_stall |=> part_valid_o && $stable(part_o))
+  `LHJ_ASSERT(SettingsCurrent_A, in_flight |-> settings_q == settings_d)
   `LHJ_ASSERT(BitsInRange_A, beat_valid_i |-> cfg_i.part_bits inside {[1 : PART_BITS_LIMIT]})
   `LHJ_ASSERT_KNOWN(BeatValidKnown_A, 1'b1, beat_valid_i)
   `LHJ_ASSERT_KNOWN(BeatStartKnown_A, beat_valid_i, beat_i.tuple_start)

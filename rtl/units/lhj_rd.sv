@@ -46,6 +46,7 @@ module lhj_rd
   localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
   localparam int unsigned ROB_SLOT_W = $clog2(RD_OUTSTANDING);
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
+  localparam int unsigned BLOCK_ADDR_W = BEAT_ADDR_W - BEAT_INDEX_W;
   localparam int unsigned TAKE_W = BEAT_INDEX_W + 1;
   localparam int unsigned ROB_ROWS = RD_OUTSTANDING * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
@@ -53,11 +54,13 @@ module lhj_rd
   localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
   localparam int unsigned COUNT_W = BYTES_W - OFFSET_W;
 
-  // A credit is held for four cycles from issue to pop, so five entries keep one
-  // beat per cycle.
+  // A credit is held for four cycles from issue to pop, so five entries (the
+  // output register and four in the FIFO) keep one beat per cycle.
   localparam int unsigned OUT_DEPTH = 5;
+  localparam int unsigned QUEUE_DEPTH = OUT_DEPTH - 1;
 
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 2;
 
   typedef struct packed {
@@ -82,6 +85,7 @@ module lhj_rd
   logic [1:0] tuple_log2_q;
   logic [LANES-1:0] last_lanes_q;
   logic [COUNT_W-1:0] read_beats;
+  logic [BLOCK_ADDR_W-1:0] next_block;
 
   // Address channel
   logic [BEAT_ADDR_W-1:0] ar_beat_q;
@@ -90,6 +94,7 @@ module lhj_rd
   logic [TAKE_W-1:0] ar_room;
   logic [TAKE_W-1:0] ar_take;
   logic ar_fits;
+  logic ar_step;
   logic ar_load;
   logic arvalid_q;
   logic [RD_ID_W-1:0] arid_q;
@@ -140,9 +145,17 @@ module lhj_rd
   beat_meta_t rotate_meta;
   beat_t out_beat;
   logic out_push;
-  logic out_room;
   logic out_pop;
-  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_load;
+  logic bypass;
+  logic queue_push;
+  logic queue_room;
+  logic queue_valid;
+  logic queue_pop;
+  beat_t queue_beat;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic beat_valid_q;
+  beat_t beat_q;
   logic [OUT_COUNT_W-1:0] credit_q;
 
   assign pass_start = phase_start_i && (phase_i inside {PHASE_HIST, PHASE_SCATTER}) &&
@@ -204,27 +217,52 @@ module lhj_rd
   assign ar_room = TAKE_W'(RD_BURST_BEATS) - TAKE_W'(ar_beat_q[BEAT_INDEX_W-1:0]);
   assign ar_fits = (ar_left_q[COUNT_W-1:TAKE_W] == '0) && (ar_left_q[TAKE_W-1:0] <= ar_room);
   assign ar_take = ar_fits ? ar_left_q[TAKE_W-1:0] : ar_room;
-  assign ar_load = (ar_left_q != '0) && !stopping && !slot_busy_q[ar_slot_q] &&
-      (!arvalid_q || m_axi_arready_i);
+
+  // An address is loaded only while none is presented, which keeps ARREADY and
+  // the error response off the address adders. A burst takes 16 cycles of data,
+  // so one address every other cycle loses no throughput.
+  assign ar_step = (ar_left_q != '0) && !slot_busy_q[ar_slot_q] && !arvalid_q;
+  assign ar_load = ar_step && !stopping;
+
+  // Step to the next burst block
+  // Synthesis turns an increment behind a load enable into a ripple chain, so
+  // the carries are formed here as a prefix of ANDs.
+  always_comb begin
+    logic [BLOCK_ADDR_W-1:0] block;
+    logic [BLOCK_ADDR_W-1:0] ones_below;
+    block = ar_beat_q[BEAT_ADDR_W-1:BEAT_INDEX_W];
+    ones_below = block;
+    for (int unsigned span = 1; span < BLOCK_ADDR_W; span = span * 2) begin
+      ones_below = ones_below & ((ones_below << span) | ~({BLOCK_ADDR_W{1'b1}} << span));
+    end
+    next_block = block ^ {ones_below[BLOCK_ADDR_W-2:0], 1'b1};
+  end
 
   // Walk the bursts
+  // The walk goes on in the cycle of a stop, which is harmless because the
+  // remaining count is cleared and the next pass starts it again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_beat_q <= '0;
-      ar_left_q <= '0;
       ar_slot_q <= '0;
     end else if (pass_start) begin
       ar_beat_q <= cfg_i.in_addr[ADDR_W-1:OFFSET_W];
-      ar_left_q <= '0;
       ar_slot_q <= '0;
-    end else if (stopping) begin
+    end else if (ar_step) begin
+      ar_beat_q <= {next_block, BEAT_INDEX_W'(0)};
+      ar_slot_q <= ar_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_left_q <= '0;
+    end else if (pass_start || stopping) begin
       ar_left_q <= '0;
     end else if (setup_q) begin
       ar_left_q <= read_beats;
-    end else if (ar_load) begin
-      ar_beat_q <= {ar_beat_q[BEAT_ADDR_W-1:BEAT_INDEX_W] + 1'b1, BEAT_INDEX_W'(0)};
+    end else if (ar_step) begin
       ar_left_q <= ar_left_q - COUNT_W'(ar_take);
-      ar_slot_q <= ar_slot_q + 1'b1;
     end
   end
 
@@ -451,27 +489,51 @@ module lhj_rd
     out_beat.last = rotate_meta.last;
   end
 
+  // The output register is loaded from the FIFO head, or straight from the
+  // rotator while the FIFO is empty, so the register adds no latency.
   assign out_push = rotate_valid && !stopping;
-  assign out_pop  = beat_valid_o && beat_ready_i;
+  assign out_pop = beat_valid_q && beat_ready_i;
+  assign out_load = !beat_valid_q || beat_ready_i;
+  assign bypass = out_load && !queue_valid;
+  assign queue_push = out_push && !bypass;
+  assign queue_pop = out_load && queue_valid;
 
   // Output FIFO
   lhj_fifo #(
       .data_t(beat_t),
-      .DEPTH (OUT_DEPTH)
+      .DEPTH (QUEUE_DEPTH)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (stopping),
-      .in_valid_i (out_push),
-      .in_ready_o (out_room),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_room),
       .in_data_i  (out_beat),
-      .out_valid_o(beat_valid_o),
-      .out_ready_i(beat_ready_i),
-      .out_data_o (beat_o),
-      .count_o    (out_count)
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_beat),
+      .count_o    (queue_count)
   );
 
-  // Claim a FIFO entry for every item that will produce a beat
+  // Register the output beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (stopping) begin
+      beat_valid_q <= 1'b0;
+    end else if (out_load) begin
+      beat_valid_q <= queue_valid || out_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (queue_valid || rotate_valid)) beat_q <= queue_valid ? queue_beat : out_beat;
+  end
+
+  assign beat_valid_o = beat_valid_q;
+  assign beat_o = beat_q;
+
+  // Claim an output entry for every item that will produce a beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= OUT_COUNT_W'(OUT_DEPTH);
@@ -505,7 +567,7 @@ module lhj_rd
 
   assign inflight = INFLIGHT_W'(item1_valid_q && item1_q.produce) +
       INFLIGHT_W'(item2_valid_q && item2_q.produce) + INFLIGHT_W'(rotate_valid);
-  assign credit_sum = 32'(credit_q) + 32'(out_count) + 32'(inflight);
+  assign credit_sum = 32'(credit_q) + 32'(queue_count) + 32'(beat_valid_q) + 32'(inflight);
   assign input_first_beat = 64'(cfg_i.in_addr) >> OFFSET_W;
   assign input_last_beat = (64'(cfg_i.in_addr) + (64'(cfg_i.length) << (3 + cfg_i.tuple_size[1:0])) -
                             64'd1) >> OFFSET_W;
@@ -532,7 +594,8 @@ module lhj_rd
   `LHJ_ASSERT(RowsInBusySlots_A, (row_valid_q & ~busy_rows) == '0)
   `LHJ_ASSERT(ReadBusySlot_A, read_issue |-> slot_busy_q[drain_slot_q])
   `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
-  `LHJ_ASSERT(NoPushWhenFull_A, out_push |-> out_room)
+  `LHJ_ASSERT(NoPushWhenFull_A, queue_push |-> queue_room)
+  `LHJ_ASSERT(QueueBehindRegister_A, queue_valid |-> beat_valid_q)
   `LHJ_ASSERT(StartWhenIdle_A, pass_start |-> idle_o)
   `LHJ_ASSERT(BeatStable_A, beat_stall |=> beat_valid_o && $stable(beat_o))
   `LHJ_ASSERT_KNOWN(RValidKnown_A, 1'b1, m_axi_rvalid_i)
