@@ -53,7 +53,7 @@ reports its end with a one-cycle done pulse.
      - rd reads the input again, fill writes lines
      - fill pulses ``scatter_done`` after the beat with ``last`` is written and every bank queue is empty
    * - ``PHASE_DRAIN``
-     - fill emits partial lines in partition order
+     - fill emits held heads and partial lines in partition order
      - fill pulses ``drain_done`` after its last line handshake with flush
    * - ``PHASE_SETTLE``
      - none
@@ -114,14 +114,15 @@ order, in ``PHASE_PREFIX``. The slot is ``(start * tuple_size / 8) % 8`` where
 ``start`` is the partition's start offset in tuples.
 
 Lines (``line_t``, fill to flush). A line of one partition with slots
-``first_slot`` to ``last_slot`` valid. The lines of one partition arrive in
-output order. In ``PHASE_DRAIN`` every partial line arrives after every full line
-of its partition.
+``first_slot`` to ``last_slot`` valid. The full lines of one partition arrive in
+output order. Held heads and partial lines arrive only in ``PHASE_DRAIN``, after
+every full line of the job.
 
 Held heads. A partition whose start offset is not on a 64-byte line begins
 with a head line, which starts at a nonzero slot. When the partition owns two or
 more buffers (``bits < PARTITION_BITS_MAX``) and its tuples reach the end of the
-head line, fill keeps the completed head line in its buffer instead of sending
+head line (slot 7, which may leave the partition with no partial line), fill
+keeps the completed head line in its buffer instead of sending
 it, and the partition's ring goes on with its other buffers. In ``PHASE_DRAIN``
 fill emits, for every partition in index order, its held head line with
 ``head`` set and then its partial current line, if it has one. Every other line

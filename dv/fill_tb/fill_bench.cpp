@@ -195,16 +195,16 @@ void FillBench::sample() {
   const uint32_t* line_words = top_->line_o.data();
 
   // Check the line stream protocol
-  if (line_held_ && !aborting_) {
+  if (line_stalled_ && !aborting_) {
     if (!line_valid) fail("line_valid_o dropped before its handshake");
-    if (!std::equal(line_words, line_words + kLineWords, held_line_.words))
+    if (!std::equal(line_words, line_words + kLineWords, stalled_line_.words))
       fail("line_o changed while line_valid_o was held without line_ready_i");
   }
   if (line_valid && !aborting_ && phase_ != kPhaseScatter && phase_ != kPhaseDrain)
     fail(std::string("line_valid_o asserted in ") + phase_name(phase_));
   if (line_fire && !aborting_) check_line(line_words);
-  line_held_ = line_valid && !line_ready_;
-  if (line_held_) std::copy(line_words, line_words + kLineWords, held_line_.words);
+  line_stalled_ = line_valid && !line_ready_;
+  if (line_stalled_) std::copy(line_words, line_words + kLineWords, stalled_line_.words);
 
   check_dones();
 
@@ -285,8 +285,9 @@ void FillBench::check_dones() {
       if (partition.next_line == partition.lines.size()) continue;
       const ExpectedLine& line = partition.lines[partition.next_line];
       std::ostringstream text;
-      text << "drain_done_o with lines missing, first: partition " << part << " line " << partition.next_line
-           << " of " << partition.lines.size() << " (slots " << line.first_slot << ".." << line.last_slot << ")";
+      text << "drain_done_o with lines missing, first: partition " << part << " line " << line.number << " of "
+           << partition.lines.size() << " (slots " << line.first_slot << ".." << line.last_slot << " head "
+           << line.head << ")";
       fail(text.str());
     }
     drain_done_ = true;
@@ -313,16 +314,15 @@ void FillBench::check_line(const uint32_t* words) {
   // Compare the line with the next one of its partition
   size_t index = partition.next_line;
   const ExpectedLine& expected = partition.lines[index];
-  bool expected_head = index == 0;
-  if (first != expected.first_slot || last != expected.last_slot || head != expected_head) {
+  if (first != expected.first_slot || last != expected.last_slot || head != expected.head) {
     std::ostringstream text;
-    text << "partition " << part << " line " << index << ": expected slots " << expected.first_slot << ".."
-         << expected.last_slot << " head " << expected_head << ", got " << got.str();
+    text << "partition " << part << " line " << expected.number << ": expected slots " << expected.first_slot << ".."
+         << expected.last_slot << " head " << expected.head << ", got " << got.str();
     fail(text.str());
   }
   if (partition.accepted < expected.lane_end) {
     std::ostringstream text;
-    text << "partition " << part << " line " << index << " emitted before its lanes were accepted ("
+    text << "partition " << part << " line " << expected.number << " emitted before its lanes were accepted ("
          << partition.accepted << " of " << expected.lane_end << ")";
     fail(text.str());
   }
@@ -331,29 +331,49 @@ void FillBench::check_line(const uint32_t* words) {
     uint64_t want = partition.lanes[expected.lane_begin + (slot - first)];
     if (data == want) continue;
     std::ostringstream text;
-    text << "partition " << part << " line " << index << " (slots " << first << ".." << last << "): slot " << slot
-         << " holds " << describe_lane(data) << ", expected " << describe_lane(want);
+    text << "partition " << part << " line " << expected.number << " (slots " << first << ".." << last
+         << "): slot " << slot << " holds " << describe_lane(data) << ", expected " << describe_lane(want);
     fail(text.str());
   }
 
-  // Check the drain order of partial lines
-  if (expected.partial) {
-    if (phase_ != kPhaseDrain) {
-      std::ostringstream text;
-      text << "partial line of partition " << part << " (slots " << first << ".." << last << ") in "
-           << phase_name(phase_);
-      fail(text.str());
-    }
-    if (int(part) <= last_partial_part_) {
-      std::ostringstream text;
-      text << "partial line of partition " << part << " after the partial line of partition " << last_partial_part_;
-      fail(text.str());
-    }
-    last_partial_part_ = int(part);
-    ++stats_.partial_lines;
+  if (expected.drained) {
+    check_drain_order(part, index, expected);
+  } else {
+    ++full_lines_seen_;
   }
+  if (expected.partial) ++stats_.partial_lines;
   ++partition.next_line;
   ++stats_.lines;
+}
+
+// Held heads and partial lines follow every full line, in partition order
+void FillBench::check_drain_order(unsigned part, size_t line, const ExpectedLine& expected) {
+  std::ostringstream what;
+  what << (expected.head ? "held head line" : "partial line") << " of partition " << part << " (slots "
+       << expected.first_slot << ".." << expected.last_slot << ")";
+  if (phase_ != kPhaseDrain) fail(what.str() + " in " + phase_name(phase_));
+  if (full_lines_seen_ < full_lines_) {
+    std::ostringstream text;
+    text << what.str() << " before every full line of the job (" << full_lines_seen_ << " of " << full_lines_
+         << " seen)";
+    fail(text.str());
+  }
+  const DrainEntry& next = drain_order_[drain_next_];
+  if (next.part != part || next.line != line) {
+    const ExpectedLine& want = partitions_[next.part].lines[next.line];
+    std::ostringstream text;
+    text << what.str() << " where the " << (want.head ? "held head line" : "partial line") << " of partition "
+         << next.part << " (slots " << want.first_slot << ".." << want.last_slot << ") was due";
+    fail(text.str());
+  }
+  ++drain_next_;
+}
+
+uint64_t FillBench::held_heads_left() const {
+  uint64_t count = 0;
+  for (size_t entry = drain_next_; entry < drain_order_.size(); ++entry)
+    if (partitions_[drain_order_[entry].part].lines[drain_order_[entry].line].head) ++count;
+  return count;
 }
 
 // Build the beats, first slots and expected lines of a job
@@ -397,24 +417,56 @@ void FillBench::prepare(const Job& job) {
   }
 
   // Compute first slots and cut each partition's lanes into lines
+  drain_order_.clear();
+  drain_next_ = 0;
+  full_lines_ = full_lines_seen_ = 0;
   uint64_t start = 0;
   for (unsigned part = 0; part < partition_count; ++part) {
     Partition& partition = partitions_[part];
     uint64_t count = partition.lanes.size() / lanes_per_tuple;
-    first_slots_[part] = unsigned((start * job.tuple_bytes / 8) % 8);
+    unsigned first_slot = unsigned((start * job.tuple_bytes / 8) % 8);
+    first_slots_[part] = first_slot;
     start += count;
 
+    std::vector<ExpectedLine> lines;
     size_t lanes = partition.lanes.size();
     for (size_t begin = 0; begin < lanes;) {
       ExpectedLine line;
-      line.first_slot = unsigned((first_slots_[part] + begin) % kSlots);
+      line.number = lines.size();
+      line.first_slot = unsigned((first_slot + begin) % kSlots);
       size_t take = std::min<size_t>(kSlots - line.first_slot, lanes - begin);
       line.last_slot = line.first_slot + unsigned(take) - 1;
       line.lane_begin = begin;
       line.lane_end = begin + take;
       line.partial = line.lane_end == lanes && line.last_slot != kSlots - 1;
-      partition.lines.push_back(line);
+      lines.push_back(line);
       begin += take;
+    }
+
+    // Classify the head line of a start that is not on a line
+    bool head_line = first_slot != 0 && lanes > 0;
+    bool head_complete = head_line && lanes >= kSlots - first_slot;
+    bool held = head_complete && job.bits < kPartitionBitsMax;
+    if (held) {
+      lines.front().head = true;
+      ++stats_.held_heads;
+    } else if (head_complete) {
+      ++stats_.sent_heads;
+    } else if (head_line) {
+      ++stats_.open_heads;
+    }
+
+    // Order full lines first, then the held head, then the partial line
+    for (const ExpectedLine& line : lines) {
+      if (line.head || line.partial) continue;
+      partition.lines.push_back(line);
+      ++full_lines_;
+    }
+    for (const ExpectedLine& line : lines) {
+      if (!line.head && !line.partial) continue;
+      partition.lines.push_back(line);
+      partition.lines.back().drained = true;
+      drain_order_.push_back({part, partition.lines.size() - 1});
     }
   }
 }
@@ -448,7 +500,7 @@ void FillBench::reset(unsigned cycles) {
   aborting_ = false;
   beat_offered_ = slot_offered_ = false;
   beats_enabled_ = slots_enabled_ = false;
-  line_held_ = false;
+  line_stalled_ = false;
   line_ready_ = false;
   top_->rst_ni = 0;
   idle_cycles(cycles);
@@ -467,7 +519,6 @@ void FillBench::start_job(const Job& job) {
   clear_done_ = scatter_done_ = drain_done_ = false;
   slots_sent_ = first_slots_.empty();
   last_beat_taken_ = false;
-  last_partial_part_ = -1;
   beat_index_ = slot_index_ = 0;
   beats_taken_ = 0;
 
@@ -578,24 +629,22 @@ JobStats FillBench::run_job(const Job& job, const Traffic& traffic) {
   return stats;
 }
 
-uint64_t FillBench::abort_job(const Job& job, const Traffic& traffic, double fraction, bool in_drain) {
+JobStats FillBench::abort_job(const Job& job, const Traffic& traffic, double fraction, bool in_drain) {
   start_job(job);
   traffic_ = traffic;
   run_clear();
   run_prefix(traffic);
 
-  // Stop after a fraction of the beats, or of the drain's lines
+  // Stop after a fraction of the beats, or of the held heads and partial lines
   if (!in_drain) {
     uint64_t target = std::max<uint64_t>(1, uint64_t(double(beats_.size()) * fraction));
     run_scatter_until(std::min<uint64_t>(target, beats_.size()), false, traffic.ready_drop >= 1.0);
   } else {
-    run_scatter_until(beats_.size(), true);
+    if (!job.tuples.empty()) run_scatter_until(beats_.size(), true);
     enter_phase(kPhaseDrain);
-    uint64_t lines = 0;
-    for (const Partition& partition : partitions_) lines += partition.lines.size() - partition.next_line;
-    uint64_t target = stats_.lines + uint64_t(double(lines) * fraction);
+    size_t target = size_t(double(drain_order_.size()) * fraction);
     last_progress_ = cycle_;
-    while (stats_.lines < target && !drain_done_) {
+    while (drain_next_ < target && !drain_done_) {
       step();
       if (cycle_ - last_progress_ > 20000 + 4ull * traffic_.stall_max) fail("no line handshake in the drain");
     }
@@ -606,10 +655,12 @@ uint64_t FillBench::abort_job(const Job& job, const Traffic& traffic, double fra
   while (beat_offered_ && !stalled) step();
 
   // Pulse the abort, then empty the unit in PHASE_ABORT
-  uint64_t abort_cycle = cycle_;
-  std::printf("  abort_i at cycle %llu in %s, %llu of %zu beats and %llu lines taken%s\n",
-              (unsigned long long)abort_cycle, phase_name(phase_), (unsigned long long)beats_taken_, beats_.size(),
-              (unsigned long long)stats_.lines, line_held_ ? ", a line held without line_ready_i" : "");
+  stats_.held_heads_left = held_heads_left();
+  std::printf("  abort_i at cycle %llu in %s, %llu of %zu beats and %llu lines taken, %llu of %llu held heads "
+              "not emitted%s\n",
+              (unsigned long long)cycle_, phase_name(phase_), (unsigned long long)beats_taken_, beats_.size(),
+              (unsigned long long)stats_.lines, (unsigned long long)stats_.held_heads_left,
+              (unsigned long long)stats_.held_heads, line_stalled_ ? ", a line waiting for line_ready_i" : "");
   std::fflush(stdout);
   aborting_ = true;
   abort_pulse_ = true;
@@ -617,7 +668,7 @@ uint64_t FillBench::abort_job(const Job& job, const Traffic& traffic, double fra
   line_ready_ = true;
   step();
 
-  // Withdraw a held beat after the abort cycle, as hash clears its valid bits
+  // Withdraw a waiting beat after the abort cycle, as hash clears its valid bits
   beat_offered_ = false;
   enter_phase(kPhaseAbort);
   step();
@@ -633,7 +684,7 @@ uint64_t FillBench::abort_job(const Job& job, const Traffic& traffic, double fra
   aborting_ = false;
   ready_forced_ = false;
   job_ = nullptr;
-  return abort_cycle;
+  return stats_;
 }
 
 void FillBench::reset_in_scatter(const Job& job, const Traffic& traffic, double fraction) {

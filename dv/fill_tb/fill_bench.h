@@ -78,6 +78,10 @@ struct JobStats {
   uint64_t lanes = 0;
   uint64_t lines = 0;
   uint64_t partial_lines = 0;
+  uint64_t held_heads = 0;
+  uint64_t open_heads = 0;
+  uint64_t sent_heads = 0;
+  uint64_t held_heads_left = 0;
   uint64_t scatter_cycles = 0;
   uint64_t first_offer_cycle = 0;
   uint64_t last_beat_cycle = 0;
@@ -95,7 +99,7 @@ class FillBench {
 
   void reset(unsigned cycles = 8);
   JobStats run_job(const Job& job, const Traffic& traffic);
-  uint64_t abort_job(const Job& job, const Traffic& traffic, double fraction, bool in_drain = false);
+  JobStats abort_job(const Job& job, const Traffic& traffic, double fraction, bool in_drain = false);
   void reset_in_scatter(const Job& job, const Traffic& traffic, double fraction);
   void idle_cycles(unsigned cycles);
 
@@ -111,19 +115,29 @@ class FillBench {
     bool last = false;
   };
 
+  // A line of one partition, numbered in output order
   struct ExpectedLine {
     unsigned first_slot = 0;
     unsigned last_slot = 0;
     size_t lane_begin = 0;
     size_t lane_end = 0;
+    size_t number = 0;
     bool partial = false;
+    bool head = false;
+    bool drained = false;
   };
 
+  // Lines are kept in the order fill must emit them, held head and partial line last
   struct Partition {
     std::vector<uint64_t> lanes;
     std::vector<ExpectedLine> lines;
     size_t next_line = 0;
     size_t accepted = 0;
+  };
+
+  struct DrainEntry {
+    unsigned part = 0;
+    size_t line = 0;
   };
 
   struct LineCopy {
@@ -145,6 +159,8 @@ class FillBench {
   void sample();
   void check_line(const uint32_t* words);
   void check_dones();
+  void check_drain_order(unsigned part, size_t line, const ExpectedLine& expected);
+  uint64_t held_heads_left() const;
   void fail(const std::string& message) const;
   std::string describe_lane(uint64_t data) const;
   std::string job_text() const;
@@ -162,6 +178,10 @@ class FillBench {
   std::vector<Partition> partitions_;
   std::vector<Beat> beats_;
   std::vector<unsigned> first_slots_;
+  std::vector<DrainEntry> drain_order_;
+  size_t drain_next_ = 0;
+  uint64_t full_lines_ = 0;
+  uint64_t full_lines_seen_ = 0;
   JobStats stats_;
 
   // Phase driving
@@ -190,9 +210,8 @@ class FillBench {
   bool slots_sent_ = false;
   bool last_beat_taken_ = false;
   uint64_t last_beat_taken_cycle_ = 0;
-  bool line_held_ = false;
-  LineCopy held_line_;
-  int last_partial_part_ = -1;
+  bool line_stalled_ = false;
+  LineCopy stalled_line_;
   uint64_t beats_taken_ = 0;
 };
 

@@ -171,26 +171,91 @@ Job random_job(Random& random, size_t max_lanes) {
   return job;
 }
 
+// Head line shapes of a partition whose start is not on a line
+struct HeadShapes {
+  double open = 0.0;
+  double exact = 0.0;
+  unsigned min_lines = 0;
+  unsigned max_lines = 4;
+  unsigned max_run = 4;
+};
+
+// Choose tuple counts partition by partition, so each start slot is known when its shape is chosen
+Job shaped_job(Random& random, unsigned bits, unsigned tuple_bytes, const std::string& label,
+               const std::vector<uint32_t>& used, const HeadShapes& shapes) {
+  Job job = new_job(bits, tuple_bytes, label);
+  unsigned lanes_per_tuple = tuple_bytes / 8;
+  unsigned line_tuples = kSlots / lanes_per_tuple;
+  std::vector<Group> groups;
+  uint64_t start_lanes = 0;
+  size_t next_used = 0;
+  for (uint32_t part = 0; part < (1u << bits); ++part) {
+    if (next_used == used.size() || used[next_used] != part) continue;
+    ++next_used;
+
+    // Pick an unfinished head, a head that ends at slot 7, or whole lines and a tail
+    unsigned head_tuples = unsigned((kSlots - start_lanes % kSlots) % kSlots) / lanes_per_tuple;
+    double pick = random.unit();
+    unsigned count;
+    if (head_tuples >= 2 && pick < shapes.open) {
+      count = unsigned(random.range(1, head_tuples - 1));
+    } else if (head_tuples >= 1 && pick < shapes.open + shapes.exact) {
+      count = head_tuples;
+    } else {
+      count = head_tuples + line_tuples * unsigned(random.range(shapes.min_lines, shapes.max_lines));
+      if (line_tuples > 1 && random.chance(0.7)) count += unsigned(random.range(1, line_tuples - 1));
+      if (count == 0) count = 1;
+    }
+    start_lanes += uint64_t(count) * lanes_per_tuple;
+
+    // Feed the partition in runs
+    while (count > 0) {
+      unsigned run = std::min<unsigned>(count, unsigned(random.range(1, shapes.max_run)));
+      groups.push_back({part, run});
+      count -= run;
+    }
+  }
+  shuffle(groups, random);
+  append_groups(job, groups);
+  return job;
+}
+
+std::vector<uint32_t> all_partitions(unsigned bits) {
+  std::vector<uint32_t> parts(size_t(1) << bits);
+  for (uint32_t part = 0; part < parts.size(); ++part) parts[part] = part;
+  return parts;
+}
+
+// Stop a test whose jobs miss the case it is meant to cover
+void require(bool condition, const std::string& what) {
+  if (!condition) throw TestFailure("test setup: " + what);
+}
+
 JobStats run(FillBench& bench, const Job& job, const Traffic& traffic) {
   std::printf("job: %s, %u bits, %u-byte tuples, %zu tuples\n", job.label.c_str(), job.bits, job.tuple_bytes,
               job.tuples.size());
   std::fflush(stdout);
   JobStats stats = bench.run_job(job, traffic);
-  std::printf("  %llu lanes, %llu lines (%llu partial), scatter %llu cycles, drain %llu cycles, checked\n",
+  std::printf("  %llu lanes, %llu lines (%llu partial, %llu held heads), head lines %llu sent and %llu open, "
+              "scatter %llu cycles, drain %llu cycles, checked\n",
               (unsigned long long)stats.lanes, (unsigned long long)stats.lines,
-              (unsigned long long)stats.partial_lines, (unsigned long long)stats.scatter_cycles,
-              (unsigned long long)stats.drain_cycles);
+              (unsigned long long)stats.partial_lines, (unsigned long long)stats.held_heads,
+              (unsigned long long)stats.sent_heads, (unsigned long long)stats.open_heads,
+              (unsigned long long)stats.scatter_cycles, (unsigned long long)stats.drain_cycles);
   std::fflush(stdout);
   return stats;
 }
 
-void run_abort(FillBench& bench, const Job& job, const Traffic& traffic, double fraction, bool in_drain = false) {
+JobStats run_abort(FillBench& bench, const Job& job, const Traffic& traffic, double fraction,
+                   bool in_drain = false) {
   std::printf("job: %s, %u bits, %u-byte tuples, %zu tuples, abort after %.0f%% of the %s\n", job.label.c_str(),
-              job.bits, job.tuple_bytes, job.tuples.size(), fraction * 100.0, in_drain ? "drain" : "beats");
+              job.bits, job.tuple_bytes, job.tuples.size(), fraction * 100.0,
+              in_drain ? "held heads and partial lines" : "beats");
   std::fflush(stdout);
-  bench.abort_job(job, traffic, fraction, in_drain);
+  JobStats stats = bench.abort_job(job, traffic, fraction, in_drain);
   std::printf("  unit idle, back in PHASE_IDLE at cycle %llu\n", (unsigned long long)bench.cycle());
   std::fflush(stdout);
+  return stats;
 }
 
 void report_rate(const char* what, const JobStats& stats) {
@@ -414,6 +479,109 @@ void test_abort_drain(FillBench& bench, Random& random) {
   }
 }
 
+// Held heads at several bit counts and tuple sizes
+void held_test(FillBench& bench, Random& random, unsigned bits, unsigned max_lines) {
+  HeadShapes shapes;
+  shapes.open = 0.15;
+  shapes.exact = 0.2;
+  shapes.max_lines = max_lines;
+  uint64_t held = 0;
+  const Traffic traffic[] = {light_traffic(), heavy_traffic(), long_stall_traffic()};
+  unsigned index = 0;
+  for (unsigned tuple_bytes : {8u, 16u, 32u, 8u, 16u}) {
+    Job job = shaped_job(random, bits, tuple_bytes, "held heads", all_partitions(bits), shapes);
+    held += run(bench, job, traffic[index++ % 3]).held_heads;
+  }
+  require(held > 0, "no held head in any job");
+}
+
+void test_held_3(FillBench& bench, Random& random) { held_test(bench, random, 3, 400); }
+void test_held_8(FillBench& bench, Random& random) { held_test(bench, random, 8, 16); }
+void test_held_11(FillBench& bench, Random& random) { held_test(bench, random, 11, 3); }
+
+// First lines that never reach slot 7, so the head is the partial line
+void test_open_heads(FillBench& bench, Random& random) {
+  HeadShapes shapes;
+  shapes.open = 0.7;
+  shapes.exact = 0.1;
+  shapes.max_lines = 2;
+  uint64_t open = 0;
+  for (unsigned bits : {3u, 8u, 11u, 12u}) {
+    for (unsigned tuple_bytes : {8u, 16u, 32u}) {
+      Job job = shaped_job(random, bits, tuple_bytes, "open heads", all_partitions(bits), shapes);
+      open += run(bench, job, random_traffic(random)).open_heads;
+    }
+  }
+  require(open > 0, "no first line left open");
+
+  // A single partition whose lanes stop short of slot 7
+  for (unsigned bits : {1u, 6u, 11u}) {
+    Job single = new_job(bits, 8, "one open head");
+    single.tuples.assign(3, 0);
+    single.tuples.insert(single.tuples.end(), unsigned(random.range(1, 4)), 1);
+    require(run(bench, single, light_traffic()).open_heads == 1, "partition 1 head not open");
+  }
+}
+
+// One buffer per partition, so head lines go out as they complete
+void test_heads_12(FillBench& bench, Random& random) {
+  HeadShapes shapes;
+  shapes.open = 0.2;
+  shapes.exact = 0.3;
+  shapes.max_lines = 3;
+  uint64_t sent = 0;
+  for (unsigned tuple_bytes : {8u, 16u, 32u}) {
+    Job job = shaped_job(random, 12, tuple_bytes, "head lines at 12 bits", all_partitions(12), shapes);
+    sent += run(bench, job, tuple_bytes == 16 ? heavy_traffic() : light_traffic()).sent_heads;
+  }
+  Job crossings = slot7_job(random, 12, 600, 1, 3);
+  sent += run(bench, crossings, long_stall_traffic()).sent_heads;
+  require(sent > 0, "no head line completed");
+}
+
+// Two buffers per partition, one of them held, under long stalls
+void test_ring2_held(FillBench& bench, Random& random) {
+  HeadShapes shapes;
+  shapes.min_lines = 6;
+  shapes.max_lines = 40;
+  shapes.max_run = 8;
+  Traffic stalled = long_stall_traffic();
+  stalled.ready_drop = 0.4;
+  for (unsigned tuple_bytes : {8u, 16u}) {
+    Job job = shaped_job(random, 11, tuple_bytes, "two buffers, one held", pick_partitions(random, 11, 200, 0),
+                         shapes);
+    require(run(bench, job, stalled).held_heads > 0, "no held head in the ring");
+  }
+
+  // Only one hot partition, with every other buffer of its bank idle
+  Job hot = new_job(11, 8, "one hot partition");
+  uint32_t part = uint32_t(random.range(1, (1u << 11) - 1));
+  hot.tuples.assign(unsigned(random.range(1, 7)), 0);
+  hot.tuples.insert(hot.tuples.end(), 12000, part);
+  require(run(bench, hot, heavy_traffic()).held_heads == 1, "hot partition head not held");
+}
+
+// Abort in the drain with heads still held, then clean jobs on other partitions
+void test_abort_drain_held(FillBench& bench, Random& random) {
+  HeadShapes shapes;
+  shapes.exact = 0.3;
+  shapes.max_lines = 3;
+  for (unsigned bits : {8u, 11u}) {
+    std::vector<uint32_t> even, odd;
+    for (uint32_t part = 0; part < (1u << bits); ++part) (part % 2 ? odd : even).push_back(part);
+
+    Job aborted = shaped_job(random, bits, 8, "aborted with heads held", even, shapes);
+    JobStats stats = run_abort(bench, aborted, heavy_traffic(), 0.1 + 0.5 * random.unit(), true);
+    require(stats.held_heads_left > 0, "abort came after the last held head");
+
+    Job clean = shaped_job(random, bits, 8, "after abort, even partitions empty", odd, shapes);
+    run(bench, clean, light_traffic());
+
+    Job full = shaped_job(random, bits, 16, "after abort, all partitions", all_partitions(bits), shapes);
+    run(bench, full, heavy_traffic());
+  }
+}
+
 // Reset in the scatter, then clean jobs
 void test_reset_scatter(FillBench& bench, Random& random) {
   for (unsigned bits : {12u, 2u}) {
@@ -483,6 +651,12 @@ const std::vector<TestCase>& test_cases() {
       {"slot7_8", test_slot7_8},
       {"slot7_3", test_slot7_3},
       {"slot6_16b", test_slot6_16b},
+      {"held_3", test_held_3},
+      {"held_8", test_held_8},
+      {"held_11", test_held_11},
+      {"open_heads", test_open_heads},
+      {"heads_12", test_heads_12},
+      {"ring2_held", test_ring2_held},
       {"tuple32", test_tuple32},
       {"tuple64", test_tuple64},
       {"wrap_1", test_wrap_1},
@@ -497,6 +671,7 @@ const std::vector<TestCase>& test_cases() {
       {"abort_scatter", test_abort_scatter},
       {"abort_stalled", test_abort_stalled},
       {"abort_drain", test_abort_drain},
+      {"abort_drain_held", test_abort_drain_held},
       {"reset_scatter", test_reset_scatter},
       {"back_to_back", test_back_to_back},
       {"rate_8b_12", test_rate_8b_12},
