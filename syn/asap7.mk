@@ -24,9 +24,7 @@ SYNTH_LEFS := \
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Largest array built from flip-flops
-# The fill bank queue (16 entries of 270 bits) takes four writes a cycle, which
-# no macro offers, so the limit is raised from 4,096 bits to its size.
-SYNTH_FLOP_ARRAY_BITS := 4320
+SYNTH_FLOP_ARRAY_BITS := 4096
 
 # Design
 SYNTH_BUILD := contiguous

@@ -58,8 +58,14 @@ module lhj_fill_bank
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
   // Bank queue
+  fill_tag_t [LANES-1:0] push_tag;
+  fill_words_t [LANES-1:0] push_words;
   logic queue_ready;
   logic queue_valid;
+  fill_tag_t queue_tag;
+  logic words_valid;
+  fill_words_t queue_words;
+  logic [QUEUE_COUNT_W-1:0] words_count;
   fill_entry_t queue_entry;
   logic [ROW_W-1:0] queue_index;
   logic alloc;
@@ -76,6 +82,14 @@ module lhj_fill_bank
   fill_entry_t [WINDOW-1:0] window_entry_d;
   logic [WINDOW-1:0][ROW_W-1:0] window_base_q;
   logic [WINDOW-1:0][ROW_W-1:0] window_base_d;
+  ring_rows_t [WINDOW-1:0] window_rows_q;
+  ring_rows_t [WINDOW-1:0] window_rows_d;
+  logic [WINDOW-1:0] window_pending_q;
+  logic [WINDOW-1:0] window_pending_d;
+  logic [WINDOW-1:0] window_next_pending_q;
+  logic [WINDOW-1:0] window_next_pending_d;
+  logic write_pending;
+  logic write_next_pending;
   logic [1:0] arrive_valid_q;
   logic [1:0][WINDOW_W-1:0] arrive_slot_q;
   fill_state_t state_rdata;
@@ -87,13 +101,14 @@ module lhj_fill_bank
   logic head_ready;
   logic bypass;
   fill_state_t state;
+  ring_rows_t rows;
   logic [ROW_W-1:0] row;
-  logic [SLOT_W-1:0] line_first;
-  logic wraps;
-  logic skip_held;
-  logic [ROW_W-1:0] buffer_next;
-  logic next_same;
+  logic [ROW_W-1:0] row_next;
+  logic [ROW_W-1:0] row_after;
+  logic row_pending;
   logic next_pending;
+  logic [SLOT_W-1:0] line_first;
+  logic next_same;
   logic [SLOT_W:0] line_end;
   logic completes;
   logic hold;
@@ -105,13 +120,14 @@ module lhj_fill_bank
   logic [SLOTS-1:0] first_columns;
   logic [SLOTS-1:0] spill_columns;
   fill_state_t state_next;
+  logic pair_held;
+  logic [ROW_W-1:0] buffer_after_next;
+  ring_rows_t rows_next;
   fill_entry_t remainder;
 
   // Pending buffers
   logic [ROWS-1:0] pending_q;
-  logic [ROWS-1:0] pending_view;
-  logic [ROWS-1:0] pending_successor;
-  logic [ROWS-1:0] pending_second;
+  logic [ROWS-1:0] pending_d;
   logic [ROWS-1:0] nonempty_q;
   logic [ROWS-1:0] held_q;
 
@@ -119,6 +135,9 @@ module lhj_fill_bank
   logic e2_valid_q;
   logic [ROW_W-1:0] e2_index_q;
   fill_state_t e2_state_q;
+  ring_rows_t e2_rows_q;
+  logic e2_pending_q;
+  logic e2_next_pending_q;
   logic [ROW_W-1:0] e2_row_q;
   logic [ROW_W-1:0] e2_row_next_q;
   logic [SLOTS-1:0] e2_write_q;
@@ -132,8 +151,39 @@ module lhj_fill_bank
   logic event_in_ready;
   logic [EVENT_COUNT_W-1:0] event_count;
 
+  // Step to the next ring buffer, past buffer 0 while it holds the head
+  function automatic logic [ROW_W-1:0] ring_step(logic [ROW_W-1:0] buffer, logic held,
+                                                 logic [ROW_W-1:0] mask);
+    return ((buffer + 1'b1) & mask) | ROW_W'(held && (buffer == mask));
+  endfunction
+
+  // Find the rows of a ring buffer and of the two buffers after it
+  function automatic ring_rows_t ring_rows(logic [ROW_W-1:0] base, logic [ROW_W-1:0] buffer,
+                                           logic held, logic [ROW_W-1:0] mask);
+    logic [ROW_W-1:0] current;
+    logic [ROW_W-1:0] next;
+    logic [ROW_W-1:0] after;
+    current = buffer & mask;
+    next = ring_step(current, held, mask);
+    after = ring_step(next, held, mask);
+    ring_rows.current = FILL_ROW_W'(base | current);
+    ring_rows.next = FILL_ROW_W'(base | next);
+    ring_rows.after = FILL_ROW_W'(base | after);
+  endfunction
+
+  // Queue the lanes apart from their partitions
+  // The whole entry, 16 x 270 bits, is above the limit for an array in flops, and no RAM
+  // macro takes four writes a cycle. The two queues push and pop together.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      push_tag[lane].part = push_entry_i[lane].part;
+      push_tag[lane].last_word = push_entry_i[lane].last_word;
+      push_words[lane] = push_entry_i[lane].data;
+    end
+  end
+
   lhj_mwq #(
-      .data_t(fill_entry_t),
+      .data_t(fill_tag_t),
       .PUSH  (LANES),
       .DEPTH (QUEUE_DEPTH)
   ) u_queue (
@@ -141,13 +191,34 @@ module lhj_fill_bank
       .rst_ni     (rst_ni),
       .clear_i    (flush_i),
       .in_valid_i (push_valid_i),
-      .in_data_i  (push_entry_i),
+      .in_data_i  (push_tag),
       .in_ready_o (queue_ready),
       .out_valid_o(queue_valid),
       .out_ready_i(alloc),
-      .out_data_o (queue_entry),
+      .out_data_o (queue_tag),
       .count_o    (queue_count_o)
   );
+
+  lhj_mwq #(
+      .data_t(fill_words_t),
+      .PUSH  (LANES),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_words (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (push_valid_i),
+      .in_data_i  (push_words),
+      .in_ready_o (),
+      .out_valid_o(words_valid),
+      .out_ready_i(alloc),
+      .out_data_o (queue_words),
+      .count_o    (words_count)
+  );
+
+  assign queue_entry.part = queue_tag.part;
+  assign queue_entry.last_word = queue_tag.last_word;
+  assign queue_entry.data = queue_words;
 
   // Allocate a window slot and read the state
   assign queue_index = queue_entry.part[BANK_W+:ROW_W];
@@ -171,15 +242,22 @@ module lhj_fill_bank
   assign state_rdata_o = state_rdata;
 
   // Take the head's state, or the state being written now, which the stored copy lacks
+  // The rows and their pending bits come with the state, looked up a cycle early, so that
+  // no row lookup lies between the state and the write decision.
   assign head_entry = window_entry_q[head_q];
   assign head_index = head_entry.part[BANK_W+:ROW_W];
   assign head_base = window_base_q[head_q];
   assign head_ready = (window_count_q != '0) && known_q[head_q];
   assign bypass = e2_valid_q && (e2_index_q == head_index);
   assign state = bypass ? e2_state_q : window_state_q[head_q];
+  assign rows = bypass ? e2_rows_q : window_rows_q[head_q];
+  assign row_pending = bypass ? e2_pending_q : window_pending_q[head_q];
+  assign next_pending = bypass ? e2_next_pending_q : window_next_pending_q[head_q];
+  assign row = ROW_W'(rows.current);
+  assign row_next = ROW_W'(rows.next);
+  assign row_after = ROW_W'(rows.after);
 
   // Place the entry in its line
-  assign row = head_base | (state.buffer[ROW_W-1:0] & ring_mask_i);
   assign line_first = state.held ? '0 : state.line_start;
   assign line_end = {1'b0, state.next_slot} + (SLOT_W + 1)'(head_entry.last_word) + 1'b1;
   assign completes = line_end[SLOT_W];
@@ -188,51 +266,12 @@ module lhj_fill_bank
   // Hold a completed head line when the ring has another buffer
   assign hold = completes && !state.held && (state.line_start != '0) && (ring_mask_i != '0);
 
-  // Step the ring past buffer 0 while it holds the head
-  assign wraps = ((state.buffer[ROW_W-1:0] & ring_mask_i) == ring_mask_i);
-  assign skip_held = state.held && wraps;
-  assign buffer_next = ((state.buffer[ROW_W-1:0] + 1'b1) & ring_mask_i) | ROW_W'(skip_held);
-
-  // Add the line completing in the write stage to the pending view
-  // A held head line is never pending, because it leaves only in the drain.
-  always_comb begin
-    pending_view = pending_q;
-    if (e2_valid_q && e2_complete_q) pending_view[e2_row_q] = 1'b1;
-  end
-
-  // Index the next buffer's pending bit by the current row
-  // This keeps the ring increment off the path from the fill state to the write decision.
-  always_comb begin
-    pending_successor = '0;
-    for (int unsigned index = 0; index < ROWS; index++) begin
-      for (int unsigned shift = 0; shift <= ROW_W; shift++) begin
-        if (ring_shift_i == RING_SHIFT_W'(shift)) begin
-          pending_successor[index] = pending_view[ROW_W'((index >> shift << shift)
-              | ((index + 1) & ((1 << shift) - 1)))];
-        end
-      end
-    end
-  end
-
-  // Index the pending bit of ring buffer 1 by the current row, for a ring that skips buffer 0
-  always_comb begin
-    pending_second = '0;
-    for (int unsigned index = 0; index < ROWS; index++) begin
-      for (int unsigned shift = 1; shift <= ROW_W; shift++) begin
-        if (ring_shift_i == RING_SHIFT_W'(shift)) begin
-          pending_second[index] = pending_view[ROW_W'((index>>shift<<shift)|1)];
-        end
-      end
-    end
-  end
-
   // Split at the line end when the next buffer is the same or pending
   assign next_same = (ring_mask_i == '0) || (state.held && (ring_mask_i == ROW_W'(1)));
-  assign next_pending = skip_held ? pending_second[row] : pending_successor[row];
   assign split = crosses && (next_same || next_pending);
   assign spill = crosses && !split;
   assign event_room = (32'(event_count) + 32'(e2_valid_q && e2_complete_q)) < EVENT_DEPTH;
-  assign go = head_ready && !grant_i && !pending_view[row] && (!completes || event_room);
+  assign go = head_ready && !grant_i && !row_pending && (!completes || event_room);
 
   // Select the columns of each row
   always_comb begin
@@ -248,9 +287,23 @@ module lhj_fill_bank
     state_next = state;
     state_next.next_slot = split ? '0 : line_end[SLOT_W-1:0];
     if (completes) begin
-      state_next.buffer = FILL_ROW_W'(buffer_next);
+      state_next.buffer = FILL_ROW_W'(row_next & ring_mask_i);
       state_next.line_start = (state.held || hold) ? state.line_start : '0;
       state_next.held = state.held || hold;
+    end
+  end
+
+  // Move the rows one buffer on after a completed line
+  // A ring of two buffers with a held head stays in buffer 1.
+  assign pair_held = (state.held || hold) && (ring_mask_i == ROW_W'(1));
+  assign buffer_after_next = ring_step(row_after & ring_mask_i, state.held || hold, ring_mask_i);
+
+  always_comb begin
+    rows_next = rows;
+    if (completes) begin
+      rows_next.current = rows.next;
+      rows_next.next = pair_held ? rows.next : rows.after;
+      rows_next.after = pair_held ? rows.next : FILL_ROW_W'(head_base | buffer_after_next);
     end
   end
 
@@ -298,6 +351,38 @@ module lhj_fill_bank
     end
   end
 
+  // Mark pending buffers
+  always_comb begin
+    pending_d = pending_q;
+    if (line_read_i) pending_d[line_read_row_i] = 1'b0;
+    if (e2_valid_q && e2_complete_q) pending_d[e2_row_q] = 1'b1;
+  end
+
+  // Find the rows of every window entry for the next cycle and look up their pending bits
+  // The lookups take only rows that are known early, the stored ones or those of arriving
+  // state, and the write stage's rows have lookups of their own. The allocation then picks
+  // between results rather than between indexes. The line that the head completes now is
+  // left out, because an entry of its partition reaches the head through the bypass.
+  always_comb begin
+    write_pending = pending_d[ROW_W'(e2_rows_q.current)];
+    write_next_pending = pending_d[ROW_W'(e2_rows_q.next)];
+    for (int unsigned slot = 0; slot < WINDOW; slot++) begin
+      automatic ring_rows_t own_rows = window_rows_q[slot];
+      automatic
+      logic
+      written = (e2_valid_q
+          && (window_entry_q[slot].part[BANK_W+:ROW_W] == e2_index_q))
+          || (alloc && (tail_q == WINDOW_W'(slot)));
+      if (arrive_valid_q[1] && !known_q[slot] && (arrive_slot_q[1] == WINDOW_W'(slot))) begin
+        own_rows = ring_rows(window_base_q[slot], ROW_W'(state_rdata.buffer), state_rdata.held,
+                             ring_mask_i);
+      end
+      window_rows_d[slot] = written ? e2_rows_q : own_rows;
+      window_pending_d[slot] = written ? write_pending : pending_d[ROW_W'(own_rows.current)];
+      window_next_pending_d[slot] = written ? write_next_pending : pending_d[ROW_W'(own_rows.next)];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -326,7 +411,10 @@ module lhj_fill_bank
   always_ff @(posedge clk_i) begin
     window_state_q <= window_state_d;
     window_entry_q <= window_entry_d;
-    window_base_q  <= window_base_d;
+    window_base_q <= window_base_d;
+    window_rows_q <= window_rows_d;
+    window_pending_q <= window_pending_d;
+    window_next_pending_q <= window_next_pending_d;
   end
 
   // Register the write
@@ -344,15 +432,19 @@ module lhj_fill_bank
     if (go) begin
       e2_index_q <= head_index;
       e2_state_q <= state_next;
+      e2_rows_q <= rows_next;
+      e2_pending_q <= completes && (pending_d[row_next] || (!hold && (row_next == row)));
+      e2_next_pending_q <= completes ? pending_d[row_after] || (!hold && (row_after == row))
+          : pending_d[row_next];
       e2_row_q <= row;
-      e2_row_next_q <= head_base | buffer_next;
+      e2_row_next_q <= row_next;
       e2_write_q <= first_columns | spill_columns;
       e2_spill_q <= spill_columns;
       e2_complete_q <= completes && !hold;
       e2_hold_q <= hold;
       e2_nonempty_q <= (state_next.next_slot != (state_next.held ? '0 : state_next.line_start));
       e2_event_q.part <= head_entry.part;
-      e2_event_q.row <= FILL_ROW_W'(row);
+      e2_event_q.row <= rows.current;
       e2_event_q.first_slot <= line_first;
       e2_event_q.last_slot <= SLOT_W'(SLOTS - 1);
       e2_event_q.head <= 1'b0;
@@ -390,8 +482,7 @@ module lhj_fill_bank
       nonempty_q <= '0;
       held_q     <= '0;
     end else begin
-      if (line_read_i) pending_q[line_read_row_i] <= 1'b0;
-      if (e2_valid_q && e2_complete_q) pending_q[e2_row_q] <= 1'b1;
+      pending_q <= pending_d;
       if (e2_valid_q) nonempty_q[e2_index_q] <= e2_nonempty_q;
       if (line_read_i && line_read_head_i) held_q[line_read_index_i] <= 1'b0;
       if (e2_valid_q && e2_hold_q) held_q[e2_index_q] <= 1'b1;
@@ -420,12 +511,25 @@ module lhj_fill_bank
   assign busy_o = (queue_count_o != '0) || (window_count_q != '0) || e2_valid_q;
 
 `ifndef SYNTHESIS
+  logic [ROWS-1:0] pending_view;
+
+  // Add the line completing in the write stage to the pending bits
+  always_comb begin
+    pending_view = pending_q;
+    if (e2_valid_q && e2_complete_q) pending_view[e2_row_q] = 1'b1;
+  end
+
   // Tell whether a row is the held head buffer of its partition
   function automatic logic held_row(logic [ROW_W-1:0] row_index);
     return held_q[row_index>>ring_shift_i] && ((row_index & ring_mask_i) == '0);
   endfunction
 `endif
 
+  `LHJ_ASSERT(RowsMatchState_A, head_ready |-> rows == ring_rows(head_base, ROW_W'(state.buffer),
+                                                                 state.held, ring_mask_i))
+  `LHJ_ASSERT(RowPendingExact_A, head_ready |-> row_pending == pending_view[row])
+  `LHJ_ASSERT(NextPendingExact_A,
+              head_ready && !next_same |-> next_pending == pending_view[row_next])
   `LHJ_ASSERT(NoWriteToPendingRow_A,
               e2_valid_q && (e2_write_q & ~e2_spill_q) != '0 |-> !pending_q[e2_row_q])
   `LHJ_ASSERT(NoSpillToPendingRow_A, e2_valid_q && e2_spill_q != '0 |-> !pending_q[e2_row_next_q])
@@ -443,6 +547,7 @@ module lhj_fill_bank
   `LHJ_ASSERT(OneStateReader_A, !(state_read_i && window_count_q != '0))
   `LHJ_ASSERT(EventFits_A, e2_valid_q && e2_complete_q |-> event_in_ready)
   `LHJ_ASSERT(QueueReady_A, push_valid_i != '0 |-> queue_ready)
+  `LHJ_ASSERT(QueuesInStep_A, words_valid == queue_valid && words_count == queue_count_o)
   `LHJ_ASSERT(WindowInRange_A, window_count_q <= (WINDOW_W + 1)'(WINDOW))
   `LHJ_ASSERT(EventHandshake_A,
               event_valid_o && !event_ready_i && !flush_i |=> event_valid_o && $stable(event_o))

@@ -18,6 +18,21 @@ package lhj_fill_pkg;
     logic                  held;
   } fill_state_t;
 
+  // Rows of the current ring buffer and of the two after it
+  typedef struct packed {
+    logic [FILL_ROW_W-1:0] current;
+    logic [FILL_ROW_W-1:0] next;
+    logic [FILL_ROW_W-1:0] after;
+  } ring_rows_t;
+
+  // Bank queue entry, held in two arrays
+  typedef struct packed {
+    logic [PART_W-1:0]       part;
+    logic [WORD_INDEX_W-1:0] last_word;
+  } fill_tag_t;
+
+  typedef logic [LANES-1:0][LANE_W-1:0] fill_words_t;
+
   // Lanes of one partition merged from one beat
   typedef struct packed {
     logic [PART_W-1:0]            part;
