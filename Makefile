@@ -51,7 +51,7 @@ help:
 	@echo "make elab         elaboration check of each shipped build by synthesis"
 	@echo "make test         testbench on the simulator and on Verilator"
 	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
-	@echo "make formal       SymbiYosys proofs of the queues, read manager and partition stage"
+	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
 	@echo "make synth        synthesis of the contiguous build for ASAP7 at the slow corner"
 	@echo "make mutants      one-line RTL faults against their tests"
 	@echo "make format       Verible formatting of rtl/ in place"

@@ -1,0 +1,16 @@
+# Formal proofs
+
+FORMAL_RUNNER := formal/run.py
+FORMAL_TIMEOUT ?= 1800
+SVA_BIND_FILES := $(shell cat formal/lhj_sva.f)
+
+# Bind the property modules into both simulation builds
+TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
+$(TB_BUILD_DIR)/lhj_tb $(SIM_BINARY): $(SVA_BIND_FILES) formal/lhj_sva.f
+
+.PHONY: formal
+
+formal:
+	@mkdir -p build/formal
+	@$(PYTHON) $(FORMAL_RUNNER) --build build/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  2>&1 | tee build/formal/formal.log

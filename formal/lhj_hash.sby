@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top lhj_hash_formal lhj_pkg.sv lhj_fifo.sv lhj_hash.sv lhj_hash_props.sv
+prep -top lhj_hash_formal
+
+[files]
+rtl/pkg/lhj_pkg.sv
+rtl/common/lhj_assert.svh
+rtl/common/lhj_fifo.sv
+rtl/units/lhj_hash.sv
+formal/lhj_hash_props.sv

@@ -1,0 +1,6 @@
+formal/lhj_fifo_props.sv
+formal/lhj_mwq_props.sv
+formal/lhj_rd_rotate_props.sv
+formal/lhj_rd_props.sv
+formal/lhj_hash_props.sv
+formal/lhj_flush_props.sv
