@@ -247,6 +247,39 @@ The remaining tests of the list cover the functional corners.
      - error responses at random points of a job
      - use case 6
 
+The meeting tests place two requests in one cycle and check the outcome that
+the table "Where requests meet" of the interface specification gives. Because
+the ports do not show the internal cycle of a completion or a take, each test
+finds it first. The fabric withholds the write responses of a zero-length job
+and releases them one per cycle, so the job completes a fixed number of cycles
+after its last response. The test hands a register write over at an offset from
+that response and sweeps the offset from -4 to +32 cycles, one job per offset.
+The outcome changes at the offset where the write and the completion or take
+act in the same cycle, and the test fails when it finds no change or a second
+one. It then meets the event again at that offset and prints how often it did.
+The last response and the write handshake are checked on the ports in every
+trial, so a trial that misses its planned cycle fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``meet_pop_post``
+     - ``CPL_POP`` at every offset with the queue empty. A pop up to the cycle of the post finds the queue empty and leaves the record, and a later pop removes it. Twelve more pops at the last offset that leaves the record meet the post with 1 to 3 records waiting, and each must leave ``CPL_COUNT`` unchanged with the next record at the head.
+     - ``PopMeetsPost_C``
+   * - ``meet_set_clear``
+     - a clear of ``EVENTS`` bit 0 at every offset around a completion that asks for an interrupt. The last offset that leaves the bit set meets the completion, and four more clears there must leave the bit and ``irq_o`` set.
+     - ``SetMeetsClear_C``
+   * - ``meet_submit_take``
+     - submits into a full ring at every offset around the take of the next descriptor. A submit up to the take is dropped with ``EVENTS`` bit 2 set and ``RING_COUNT`` at 63, and a later one is accepted. Four more submits at the take must be dropped. With three descriptors waiting, submits from 24 cycles before the take to 4 after, and four more at the take, must all be accepted. Every job completes in order, and no dropped descriptor runs.
+     - ``DropWhileRead_C``, ``ReadHeldOff_C``
+   * - ``meet_merge``
+     - 8- and 16-byte tuples in 256 to 1,024 partitions of zero to three tuples each, so the drain writes lines that several partitions share. The test counts full 64-byte bursts with tuples of two or more partitions and bursts with three or more, and fails when eight jobs give none of either.
+     - ``MergeToFullLine_C``, ``MergeChain_C``
+
 Fabric hooks
 ------------
 
@@ -255,4 +288,96 @@ function is called in every cycle with the port sample, so a test can follow
 passes, writes and ``irq_o`` as they happen and arm an error at a chosen moment.
 A timed error sends one error response in the first cycle that presents every
 response it names (an R beat, a B response or both). With its AW hold set, it
-also holds AWREADY low and waits for a cycle in which an AW is waiting.
+also holds AWREADY low and waits for a cycle in which an AW is waiting. A test
+can also withhold every write response and release them in a cycle it picks,
+which the meeting tests use.
+
+Cover points
+------------
+
+Every ``LHJ_COVER`` point in ``rtl/`` must be hit in ``make coverage``. The
+table names the test meant to hit each point. Points of the paged units are
+hit by the paged list only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Cover point
+     - Unit
+     - Test
+   * - ``PopMeetsPost_C``
+     - ``lhj_ctrl``
+     - ``meet_pop_post``
+   * - ``QueueFull_C``
+     - ``lhj_ctrl``
+     - ``cpl_full``
+   * - ``RingFull_C``
+     - ``lhj_ctrl``
+     - ``cpl_full``, ``meet_submit_take``
+   * - ``SetMeetsClear_C``
+     - ``lhj_ctrl_regs``
+     - ``meet_set_clear``
+   * - ``LowMeetsClear_C``
+     - ``lhj_ctrl_regs``
+     - ``paged_threshold``
+   * - ``ReadHeldOff_C``
+     - ``lhj_ctrl_ring``
+     - ``meet_submit_take``
+   * - ``DropWhileRead_C``
+     - ``lhj_ctrl_ring``
+     - ``meet_submit_take``
+   * - ``ZeroLengthJob_C``
+     - ``lhj_ctrl_seq``
+     - ``zero_length``
+   * - ``BothErrors_C``
+     - ``lhj_ctrl_seq``
+     - ``error_same_cycle``
+   * - ``ErrorInMeta_C``
+     - ``lhj_ctrl_seq``
+     - ``error_meta_write``
+   * - ``UpperHalfBurst_C``
+     - ``lhj_flush``
+     - ``error_drain_write``, ``uc1``
+   * - ``AllIdsBusy_C``
+     - ``lhj_flush``
+     - ``credit_overhead``
+   * - ``ErrorResponse_C``
+     - ``lhj_flush``
+     - ``write_error``
+   * - ``AbortWithAwHeld_C``
+     - ``lhj_flush``
+     - ``error_aw_held``
+   * - ``MergeToFullLine_C``
+     - ``lhj_flush``
+     - ``meet_merge``
+   * - ``MergeChain_C``
+     - ``lhj_flush``
+     - ``meet_merge``
+   * - ``SamePartitionBackToBack_C``
+     - ``lhj_hist_page``
+     - ``paged_chains``
+   * - ``ForwardFromWrite_C``
+     - ``lhj_hist_page``
+     - ``paged_chains``
+   * - ``WaitOnMismatch_C``
+     - ``lhj_hist_page``
+     - ``paged_odd_head``, ``paged_leftover``
+   * - ``WaitOnEmptyRing_C``
+     - ``lhj_hist_page``
+     - ``paged_refill``
+   * - ``PushMeetsTake_C``
+     - ``lhj_hist_page_ring``
+     - ``paged_zipf``
+   * - ``DiscardMeetsTake_C``
+     - ``lhj_hist_page_ring``
+     - none yet
+   * - ``DroppedPush_C``
+     - ``lhj_hist_page_ring``
+     - ``paged_overflow``
+   * - ``LinesHeld_C``
+     - ``lhj_meta_page``
+     - none yet
+   * - ``CloseQueueHalf_C``
+     - ``lhj_meta_page``
+     - none yet

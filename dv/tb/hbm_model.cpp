@@ -119,6 +119,7 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
     }
   }
   if (b_selected_ >= 0 && config.gaps && roll(config.gap_probability)) b_selected_ = -1;
+  if (hold_b) b_selected_ = -1;
   if (b_selected_ >= 0) {
     out.b_valid = true;
     out.b_id = uint8_t(b_selected_);

@@ -90,6 +90,9 @@ class HbmModel {
   HbmConfig config;
   TimedError timed;
 
+  // Withhold every write response while set, so a test can release them in a cycle of its choice
+  bool hold_b = false;
+
   void reset();
   void clear_logs();
   HbmDrive drive(uint64_t cycle);
