@@ -99,13 +99,24 @@ def main():
     print(f"mutants: running {len(rows)} mutants, {options.jobs} at a time", flush=True)
 
     results = {}
+    killers = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_mutant, row, options) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             mutant, outcome, killer = future.result()
             results[mutant] = outcome
+            killers[mutant] = killer
             note = f" by {killer}" if killer else ""
             print(f"{mutant}: {outcome}{note}", flush=True)
+
+    # Record each outcome beside its row
+    report = ROOT / "build/mutants/results.tsv"
+    report.parent.mkdir(parents=True, exist_ok=True)
+    with open(report, "w") as handle:
+        handle.write("id\tunit\toutcome\tcaught by\n")
+        for row in rows:
+            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\t{killers[row['id']]}\n")
+    print(f"mutants: outcomes written to {report.relative_to(ROOT)}")
 
     survivors = [m for m, outcome in results.items() if outcome == "survived" and m not in waived]
     unusable = [m for m, outcome in results.items() if outcome in ("line gone", "does not build")]
