@@ -145,6 +145,31 @@ module lhj_fill_readout
 
   assign busy_o = (stage_valid_q != '0) || line_valid_o;
 
+  // Count grants that pass over a waiting bank
+  // A fair round-robin serves a waiting queue before it grants every other bank
+  // once, so a waiting bank is passed over at most BANKS - 1 times.
+`ifndef SYNTHESIS
+  logic [BANKS-1:0][BANK_W:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (flush_i || !event_valid_i[bank] || (take_bank && pick_bank == BANK_W'(bank))) begin
+          passed_q[bank] <= '0;
+        end else if (take_bank) begin
+          passed_q[bank] <= passed_q[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_fair
+    `LHJ_ASSERT(RoundRobinFair_A, passed_q[bank] < (BANK_W + 1)'(BANKS))
+  end
+`endif
+
   `LHJ_ASSERT(OutFits_A, stage_valid_q[STAGES-1] |-> out_in_ready)
   `LHJ_ASSERT(LineSlotOrder_A, line_valid_o |-> line_o.first_slot <= line_o.last_slot)
   `LHJ_ASSERT(HeadOnlyFromDrain_A, take_bank |-> !event_i[pick_bank].head)
