@@ -83,7 +83,8 @@ def run_mutant(row, options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--units", default="", help="comma-separated units to run, default all in the CI list")
+    parser.add_argument("--units", default="", help="comma-separated units to run, default all")
+    parser.add_argument("--ids", default="", help="comma-separated mutant ids to run, default all")
     parser.add_argument("--binary-target", required=True)
     parser.add_argument("--fill-binary-target", required=True)
     parser.add_argument("--test-list", default="dv/mutants/kill_tests.txt")
@@ -94,7 +95,8 @@ def main():
 
     rows = read_table(ROOT / options.table)
     units = set(filter(None, options.units.split(",")))
-    rows = [row for row in rows if not units or row["unit"] in units]
+    ids = set(filter(None, options.ids.split(",")))
+    rows = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
     waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
     print(f"mutants: running {len(rows)} mutants, {options.jobs} at a time", flush=True)
 
