@@ -138,11 +138,16 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--test", default="kill_tests.txt")
+    parser.add_argument("--add", type=int, default=0, help="append this many rows to an existing table")
+    parser.add_argument("--kind", choices=["control", "data"], default="data", help="kind of the added rows")
     args = parser.parse_args()
 
     table = Path(args.table)
-    if table.exists():
-        sys.exit(f"{table} exists; rows are only added by a later draw, never redrawn")
+    if table.exists() and not args.add:
+        sys.exit(f"{table} exists; rows are only added by a later draw (--add), never redrawn")
+    if args.add:
+        add_rows(args, table)
+        return
 
     pool = candidate_lines(args.rtl)
     print(f"drawing {args.count} lines from {len(pool)} candidates")
@@ -177,6 +182,28 @@ def main():
         print(f"M{index:02d} {unit:5s} {kind:7s} {Path(path).name}:{number} {name}")
     table.write_text("\n".join(rows) + "\n")
     print(f"wrote {table}")
+
+
+def add_rows(args, table):
+    # Append rows drawn from lines that the table does not hold yet
+    lines = table.read_text().splitlines()
+    header, rows = lines[0], lines[1:]
+    taken = {(row.split("\t")[3], row.split("\t")[6]) for row in rows}
+    pool = [line for line in candidate_lines(args.rtl)
+            if line[3] == args.kind and (line[0], line[4].strip()) not in taken]
+    drawn = shuffle(pool, args.seed + len(rows))[: args.add]
+    next_id = max(int(row.split("\t")[0][1:]) for row in rows) + 1
+    for offset, (path, number, unit, kind, text) in enumerate(drawn):
+        index = next_id + offset
+        code = text.split("//")[0]
+        applicable = [op for op in OPERATORS if mutate(code, op[1], op[2])]
+        name, pattern, replacement = shuffle(applicable, args.seed + index)[0]
+        new = mutate(code, pattern, replacement) + text[len(code):]
+        rows.append("\t".join([f"M{index:02d}", unit, kind, path, str(number), name, text.strip(), new.strip(),
+                                args.test, ""]))
+        print(f"M{index:02d} {unit:5s} {kind:7s} {Path(path).name}:{number} {name}")
+    table.write_text("\n".join([header] + rows) + "\n")
+    print(f"added {len(drawn)} rows to {table}")
 
 
 if __name__ == "__main__":
