@@ -279,6 +279,12 @@ trial, so a trial that misses its planned cycle fails.
    * - ``meet_merge``
      - 8- and 16-byte tuples in 256 to 1,024 partitions of zero to three tuples each, so the drain writes lines that several partitions share. The test counts full 64-byte bursts with tuples of two or more partitions and bursts with three or more, and fails when eight jobs give none of either.
      - ``MergeToFullLine_C``, ``MergeChain_C``
+   * - ``paged_meet_discard``
+     - paged build. A job of one partition starts with 4 KB pages A and B in the ring and takes A for its first line. A reference job without a discard gives the cycle of that first write, and one ``PAGE_DISCARD`` per job is handed over at each offset from 48 cycles before it to 2 after. A discard before the take removes A, so the job writes into B, and a later one removes B. The first offset where the job keeps A meets the take, and four more discards there must leave the job on A with B removed. The chains of every job are checked with ``lhj::check_paged`` against the ring order without the removed page.
+     - ``DiscardMeetsTake_C``
+   * - ``paged_close_burst``
+     - paged build. 64-byte tuples sent round robin to 1,024 partitions on 4 KB pages, so every partition closes its first page within the same pass, with the ring filled before the submit and every ready held high with a probability of 0.4. The job must complete with the model's count, and its chains, headers and directory must pass ``lhj::check_paged``.
+     - meant for ``LinesHeld_C`` and ``CloseQueueHalf_C``, which it does not reach yet (a listed known issue)
 
 Fabric hooks
 ------------
@@ -371,13 +377,13 @@ hit by the paged list only.
      - ``paged_zipf``
    * - ``DiscardMeetsTake_C``
      - ``lhj_hist_page_ring``
-     - none yet
+     - ``paged_meet_discard``
    * - ``DroppedPush_C``
      - ``lhj_hist_page_ring``
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - none yet
+     - none yet, a listed known issue (``paged_close_burst`` is meant for it)
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
-     - none yet
+     - none yet, a listed known issue (``paged_close_burst`` is meant for it)

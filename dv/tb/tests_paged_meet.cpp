@@ -1,0 +1,348 @@
+// Paged build meetings and header pile-ups
+
+#include <algorithm>
+#include <climits>
+#include <deque>
+#include <map>
+
+#include "job_runner.h"
+#include "lhj_regs.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kInputBase = 0x1000'0000'0000ull;
+constexpr uint64_t kMetaBase = 0x3000'0000'0000ull;
+constexpr uint64_t kSlotStride = 0x1000'0000ull;
+constexpr uint64_t kPageBase = 0x5000'0000'0000ull;
+constexpr long kLastOffset = 48;
+constexpr unsigned kMeetings = 4;
+
+lhj::ModelOptions paged_options() {
+  lhj::ModelOptions options;
+  options.build = lhj::Build::Paged;
+  options.fill_byte_map = false;
+  return options;
+}
+
+std::string page_text(const lhj::RingPage& page) {
+  return format("%s/%uK", hex(page.addr).c_str(), 4u << page.size_code);
+}
+
+// Ring mirror
+
+struct Ring {
+  std::deque<lhj::RingPage> queued;
+  uint64_t next_page = kPageBase;
+  uint32_t push_high = 0;
+  unsigned next_slot = 0;
+  uint16_t next_tag = 1;
+};
+
+Ring ring;
+
+lhj::RingPage new_page(unsigned code) {
+  const lhj::RingPage page{ring.next_page, code};
+  ring.next_page += 4096ull << code;
+  return page;
+}
+
+void push_page(Harness& h, const lhj::RingPage& page) {
+  const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
+  if (high != ring.push_high) {
+    h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
+    ring.push_high = high;
+  }
+  h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
+  ring.queued.push_back(page);
+}
+
+unsigned page_count(Harness& h) { return h.read_reg(LHJ_REG_PAGE_COUNT) & LHJ_PAGE_COUNT_MASK; }
+
+lhj::RingPage read_head(Harness& h) {
+  const uint32_t low = h.read_reg(LHJ_REG_PAGE_HEAD_LO);
+  const uint32_t high = h.read_reg(LHJ_REG_PAGE_HEAD_HI);
+  return {(uint64_t(LHJ_PAGE_HEAD_ADDR_HI(high)) << 32) | LHJ_PAGE_HEAD_ADDR_LO(low), LHJ_PAGE_HEAD_SIZE(low)};
+}
+
+void require_paged_build(Harness& h) {
+  const uint32_t info = h.read_reg(LHJ_REG_BUILD_INFO);
+  if (!(info & LHJ_BUILD_INFO_PAGED)) h.fail(format("BUILD_INFO reads %s, not the paged build", hex(info).c_str()));
+}
+
+lhj::Job make_job(Harness& h, uint32_t length, unsigned code, unsigned bits, unsigned page_code) {
+  const unsigned slot = ring.next_slot++;
+  lhj::Job j;
+  j.in_addr = kInputBase + slot * kSlotStride;
+  j.out_addr = 0;
+  j.meta_addr = kMetaBase + slot * kSlotStride;
+  j.length = length;
+  j.tuple_code = code;
+  j.key64 = true;
+  j.bits = bits;
+  j.shift = 0;
+  j.page_code = page_code;
+  j.tag = ring.next_tag++;
+  return j;
+}
+
+// Radix keys that send tuple i to partition i modulo spread
+void write_round_robin(Harness& h, const lhj::Job& j, unsigned spread) {
+  const unsigned size = j.tuple_bytes();
+  std::vector<uint8_t> tuple(size);
+  for (uint32_t i = 0; i < j.length; ++i) {
+    const uint64_t key = (h.rng.next() & ~uint64_t(j.partitions() - 1)) | (i % spread);
+    for (unsigned b = 0; b < size; ++b) tuple[b] = b < 8 ? uint8_t(key >> (8 * b)) : uint8_t(h.rng.next());
+    h.memory.write_block(j.in_addr + uint64_t(i) * size, tuple.data(), size);
+  }
+}
+
+// Job run
+
+struct Run {
+  lhj::Job job;
+  std::string label;
+  lhj::Expected expected;
+  std::vector<lhj::RingPage> offered;
+  size_t bytes_begin = 0;
+};
+
+Run start_job(Harness& h, const lhj::Job& j, const std::string& label) {
+  Run run{j, label, lhj::run_model(j, h.memory, kPartitionBitsMax, paged_options())};
+  if (run.expected.status != 0) throw TestFailure(format("test setup: model rejects '%s'", label.c_str()));
+  run.bytes_begin = h.hbm.byte_writes().size();
+  h.checker.read_windows.assign(1, {j.in_addr, j.in_addr + j.in_bytes()});
+  h.submit(j);
+  progress(format("[%llu] submit '%s': %u tuples of %uB, %u partitions, %uK pages, %llu pages in the model",
+                  (unsigned long long)h.cycle(), label.c_str(), j.length, j.tuple_bytes(), j.partitions(),
+                  4u << j.page_code, (unsigned long long)run.expected.pages_needed));
+  return run;
+}
+
+// Feed pages from supply, wait for the completion and check the chains
+void finish_job(Harness& h, Run& run, std::deque<lhj::RingPage>& supply, uint64_t bound) {
+  const lhj::Job& j = run.job;
+  h.set_deadline(h.cycle() + bound, format("job '%s'", run.label.c_str()));
+  uint64_t polls = 0;
+  while (true) {
+    if (!supply.empty()) {
+      for (unsigned count = page_count(h); count < lhj::kPageRingDepth && !supply.empty(); ++count) {
+        run.offered.push_back(supply.front());
+        push_page(h, supply.front());
+        supply.pop_front();
+      }
+    }
+    h.step(16);
+    if (h.completions_waiting()) break;
+    if (++polls % 4096 == 0)
+      progress(format("[%llu] '%s' running, %zu pages left to push", (unsigned long long)h.cycle(), run.label.c_str(),
+                      supply.size()));
+  }
+  h.clear_deadline();
+
+  if (h.hbm.writes_outstanding() || h.hbm.reads_outstanding())
+    h.fail(format("'%s' completed with %zu writes and %zu reads outstanding", run.label.c_str(),
+                  h.hbm.writes_outstanding(), h.hbm.reads_outstanding()));
+  const Completion record = h.pop_completion();
+  if (record.tag != j.tag || record.status != 0 || record.count != run.expected.count)
+    h.fail(format("'%s' completed with tag %u status 0x%02x count %u, expected tag %u status 0 count %u",
+                  run.label.c_str(), record.tag, record.status, record.count, j.tag, run.expected.count));
+  progress(format("[%llu] done '%s'", (unsigned long long)h.cycle(), run.label.c_str()));
+
+  // Check the pages taken against the ring mirror
+  const unsigned count = page_count(h);
+  const uint64_t taken = ring.queued.size() - std::min<uint64_t>(count, ring.queued.size());
+  if (count > ring.queued.size() || taken != run.expected.pages_needed)
+    h.fail(format("'%s' took %llu pages with PAGE_COUNT %u, model %llu", run.label.c_str(), (unsigned long long)taken,
+                  count, (unsigned long long)run.expected.pages_needed));
+  ring.queued.erase(ring.queued.begin(), ring.queued.begin() + taken);
+  const lhj::RingPage head = read_head(h);
+  const lhj::RingPage want = ring.queued.empty() ? lhj::RingPage{} : ring.queued.front();
+  if (!(head == want))
+    h.fail(format("PAGE_HEAD reads %s after '%s', expected %s", page_text(head).c_str(), run.label.c_str(),
+                  page_text(want).c_str()));
+
+  // Check chains, headers and directory with the model
+  std::vector<uint64_t> written;
+  const auto& bytes = h.hbm.byte_writes();
+  written.reserve(bytes.size() - run.bytes_begin);
+  for (size_t i = run.bytes_begin; i < bytes.size(); ++i) written.push_back(bytes[i].addr);
+  const lhj::PagedCheck check = lhj::check_paged(j, run.expected, h.memory, run.offered, written);
+  if (!check.ok()) {
+    for (size_t i = 0; i < check.findings.size() && i < 8; ++i) progress("  page error: " + check.findings[i].text);
+    h.fail(format("'%s': %zu page errors, first: %s", run.label.c_str(), check.findings.size(),
+                  check.findings[0].text.c_str()));
+  }
+  progress(format("  checked '%s': %zu pages, %zu bytes written", run.label.c_str(), check.used.size(),
+                  written.size()));
+  h.hbm.clear_logs();
+}
+
+// Discard meeting the take
+
+// Present PAGE_DISCARD in cycle present and return the cycle of its handshake
+uint64_t discard_at(Harness& h, uint64_t present) {
+  if (present < h.cycle()) throw TestFailure("test setup: the discard would be presented in the past");
+  LiteDrive& lite = h.lite;
+  uint64_t handshake = 0;
+  bool responded = false;
+  h.set_deadline(present + 2000, "PAGE_DISCARD write");
+  while (!responded) {
+    if (h.cycle() == present) {
+      lite.aw_valid = lite.w_valid = lite.b_ready = true;
+      lite.aw_addr = uint16_t(LHJ_REG_PAGE_DISCARD);
+      lite.w_data = 1;
+      lite.w_strb = 0xF;
+    }
+    h.step();
+    const PortSample& s = h.sample();
+    const uint64_t cycle = h.cycle() - 1;
+    if (lite.aw_valid && s.lite_aw_ready) lite.aw_valid = false, handshake = std::max(handshake, cycle);
+    if (lite.w_valid && s.lite_w_ready) lite.w_valid = false, handshake = std::max(handshake, cycle);
+    if (lite.b_ready && s.lite_b_valid) {
+      if (s.lite_b_resp != kRespOkay) h.fail(format("PAGE_DISCARD response %u", s.lite_b_resp));
+      lite.b_ready = false;
+      responded = true;
+    }
+  }
+  h.clear_deadline();
+  return handshake;
+}
+
+struct MeetTrial {
+  long offset;
+  bool took_first;
+  uint64_t first_write;
+};
+
+// A job of one partition starts with 4K pages A and B in the ring and takes A
+// for its first line. A discard before the take removes A, so the job uses B,
+// and a discard that meets or follows the take removes B.
+MeetTrial discard_trial(Harness& h, long offset, const std::string& label) {
+  lhj::Job j = make_job(h, 2000, LHJ_TUPLE_8, 1, LHJ_PAGE_4K);
+  write_round_robin(h, j, 1);
+  if (page_count(h) != 0 || !ring.queued.empty()) throw TestFailure("test setup: the ring must start empty");
+  const lhj::RingPage first = new_page(LHJ_PAGE_4K);
+  const lhj::RingPage second = new_page(LHJ_PAGE_4K);
+  for (const auto& page : {first, second}) push_page(h, page);
+  Run run = start_job(h, j, label);
+  const uint64_t base = h.cycle();
+  if (run.expected.pages_needed < 3) throw TestFailure("test setup: the job needs too few pages");
+
+  // Discard the head around the take, then find the page of the first line
+  const bool discard = offset != LONG_MIN;
+  const long handshake = discard ? long(discard_at(h, uint64_t(long(base) + offset))) - long(base) : offset;
+  h.set_deadline(h.cycle() + 20000, "the first write of " + label);
+  uint64_t first_write = 0;
+  bool into_first = false;
+  while (!first_write) {
+    h.step();
+    for (const WriteRecord& w : h.hbm.writes()) {
+      if (w.addr >= first.addr && w.addr < first.addr + 4096) first_write = w.aw_cycle, into_first = true;
+      if (w.addr >= second.addr && w.addr < second.addr + 4096) first_write = w.aw_cycle;
+      if (first_write) break;
+    }
+  }
+  h.clear_deadline();
+
+  // Hand over the rest and check the chains against the kept page
+  if (discard) ring.queued.assign(1, into_first ? first : second);
+  run.offered.assign(ring.queued.begin(), ring.queued.end());
+  std::deque<lhj::RingPage> supply;
+  for (uint64_t i = run.offered.size(); i < run.expected.pages_needed; ++i) supply.push_back(new_page(LHJ_PAGE_4K));
+  finish_job(h, run, supply, 60000);
+  if (discard)
+    progress(format("  discard %ld cycles after the submit: job used %s, %s removed", handshake,
+                    into_first ? "A" : "B", into_first ? "B" : "A"));
+  return {handshake, into_first, first_write - base};
+}
+
+void test_paged_meet_discard(Harness& h) {
+  require_paged_build(h);
+  ring = Ring{};
+  h.lite_random = false;
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.fixed_latency = true;
+  h.hbm.config.fixed_cycles = 40;
+
+  // Find the first write of a job without a discard
+  const MeetTrial reference = discard_trial(h, LONG_MIN, "no discard");
+  if (!reference.took_first) h.fail("job without a discard wrote its first line into B");
+  const long first_write = long(reference.first_write);
+  progress(format("[%llu] first line written %ld cycles after the submit", (unsigned long long)h.cycle(), first_write));
+
+  // Sweep the discard up to the first write
+  std::map<long, bool> took_first;
+  for (long offset = first_write - kLastOffset; offset <= first_write + 2; ++offset) {
+    const MeetTrial trial = discard_trial(h, offset, format("discard at %+ld", offset));
+    auto [it, added] = took_first.emplace(trial.offset, trial.took_first);
+    if (!added && it->second != trial.took_first)
+      h.fail(format("discards %ld cycles after the submit removed A once and B once", trial.offset));
+  }
+
+  // Find the first offset where the take goes first
+  std::string line;
+  for (const auto& [offset, first] : took_first) line += format(" %ld:%c", offset, first ? 'A' : 'B');
+  progress(format("page used by discard offset:%s", line.c_str()));
+  long meeting = LONG_MIN;
+  bool seen_first = false;
+  for (const auto& [offset, first] : took_first) {
+    if (!first && seen_first) h.fail(format("discard %ld cycles after the submit removed A after a later take", offset));
+    if (first && !seen_first) meeting = offset;
+    seen_first |= first;
+  }
+  if (meeting == LONG_MIN || took_first.begin()->second)
+    throw TestFailure(format("test setup: the used page does not change between offsets %ld and %ld",
+                             took_first.begin()->first, took_first.rbegin()->first));
+  progress(format("[%llu] the discard %ld cycles after the submit meets the take", (unsigned long long)h.cycle(),
+                  meeting));
+
+  // Repeat the meeting, where the job must use A and the discard remove B
+  for (unsigned round = 0; round < kMeetings; ++round) {
+    const MeetTrial trial = discard_trial(h, meeting, format("discard meeting the take, round %u", round));
+    if (trial.offset != meeting) throw TestFailure("test setup: the discard handshake moved between rounds");
+    if (!trial.took_first) h.fail("discard in the cycle of the take removed the page the job took");
+  }
+  progress(format("[%llu] discard met the take %u more times, the job kept A and B was removed",
+                  (unsigned long long)h.cycle(), kMeetings));
+}
+
+// Header pile-up
+
+// Every partition fills its first page within one pass over the partitions,
+// so that every first page closes in the same short window. The ring is
+// filled before the submit, so the first closes are not held up by pushes.
+void close_burst(Harness& h, unsigned bits, unsigned extra_rounds) {
+  for (unsigned i = ring.queued.size(); i < lhj::kPageRingDepth; ++i) push_page(h, new_page(LHJ_PAGE_4K));
+  lhj::Job j = make_job(h, 0, LHJ_TUPLE_64, bits, LHJ_PAGE_4K);
+  j.length = (j.page_tuples() + extra_rounds) * j.partitions();
+  write_round_robin(h, j, j.partitions());
+  Run run = start_job(h, j, format("%u partitions closing together", j.partitions()));
+  run.offered.assign(ring.queued.begin(), ring.queued.end());
+  std::deque<lhj::RingPage> supply;
+  for (uint64_t i = run.offered.size(); i < run.expected.pages_needed; ++i) supply.push_back(new_page(LHJ_PAGE_4K));
+  finish_job(h, run, supply, 40ull * j.length + 100000);
+}
+
+void test_paged_close_burst(Harness& h) {
+  require_paged_build(h);
+  ring = Ring{};
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.backpressure = true;
+  h.hbm.config.gaps = true;
+  h.hbm.config.ready_probability = 0.4;
+  close_burst(h, 10, 4);
+}
+
+const RegisterTests registration{
+    {"paged_meet_discard", "paged build: PAGE_DISCARD in the cycle the job takes the head page",
+     test_paged_meet_discard},
+    {"paged_close_burst", "paged build: many pages closing together under write backpressure",
+     test_paged_close_burst},
+};
+
+}  // namespace
+
+}  // namespace tb
