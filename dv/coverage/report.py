@@ -270,11 +270,27 @@ def source_text(path, line):
     return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
 
+def read_known_misses(path):
+    """Cover points that no test reaches yet, each with its reason, as listed known issues."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split(maxsplit=1)
+        if len(words) < 2:
+            raise ReportError(f"known misses line {number}: a cover point needs its reason")
+        known[words[0]] = words[1]
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description="Merge coverage data and report RTL coverage")
     parser.add_argument("--data", type=Path, action="append", required=True, help="folder of .dat files")
     parser.add_argument("--filelist", type=Path, default=ROOT / "rtl" / "lhj.f", help="RTL file list")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
+    parser.add_argument("--known-misses", type=Path, default=ROOT / "dv" / "coverage" / "known_misses.txt")
     parser.add_argument("--output", type=Path, default=ROOT / "build" / "coverage", help="report folder")
     options = parser.parse_args()
 
@@ -390,14 +406,24 @@ def report(options):
     cover_hit = sum(1 for point in covers if point.count > 0 and not point.excluded_by)
     cover_excluded = sum(1 for point in covers if point.excluded_by)
     cover_total = len(covers) + len(absent)
+    known = read_known_misses(options.known_misses)
     print()
     print(f"Cover points ({cover_hit} hit, {cover_excluded} excluded, {cover_total} in all)")
+    cover_known = 0
     for point in covers:
         state = "excluded" if point.excluded_by else ("hit" if point.count > 0 else "MISSED")
-        print(f"  {state:<9} {point.count:>10}  {point.comment:<28} {point.path}:{point.line}")
+        note = ""
+        if point.comment in known:
+            if point.count == 0 and not point.excluded_by:
+                state = "KNOWN"
+                cover_known += 1
+                note = f"  known issue: {known[point.comment]}"
+            else:
+                note = "  listed as a known miss but hit, so remove it from the list"
+        print(f"  {state:<9} {point.count:>10}  {point.comment:<28} {point.path}:{point.line}{note}")
     for path, number, name in absent:
         print(f"  {'ABSENT':<9} {'-':>10}  {name:<28} {path}:{number} (not elaborated by any bench)")
-    cover_missed = cover_total - cover_hit - cover_excluded
+    cover_missed = cover_total - cover_hit - cover_excluded - cover_known
 
     # Write the uncovered lines and branches with their source
     detail = options.output / "uncovered.txt"
@@ -420,7 +446,7 @@ def report(options):
     verdicts = [
         (line_percent >= LINE_TARGET, f"lines {line_percent:.1f}% (target {LINE_TARGET:.0f}%)"),
         (branch_percent >= BRANCH_TARGET, f"branches {branch_percent:.1f}% (target {BRANCH_TARGET:.0f}%)"),
-        (cover_missed == 0, f"cover points {cover_missed} missed"),
+        (cover_missed == 0, f"cover points {cover_missed} missed, {cover_known} missed as listed known issues"),
         (not errors, f"{len(errors)} errors"),
     ]
     passed = all(ok for ok, _ in verdicts)
