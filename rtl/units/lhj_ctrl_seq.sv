@@ -69,9 +69,11 @@ module lhj_ctrl_seq
   localparam int unsigned FORMAT_IRQ_BIT = 31;
   localparam int unsigned CODE_W = 3;
 
-  // Fetch timing: RAM read latency, then one cycle to load the job registers
+  // Fetch timing: RAM read latency, one cycle to load the job registers and
+  // two to add the range ends
   localparam int unsigned RAM_LATENCY = 2;
-  localparam int unsigned FETCH_STAGES = RAM_LATENCY + 1;
+  localparam int unsigned LOW_ADD_STAGE = RAM_LATENCY;
+  localparam int unsigned FETCH_STAGES = RAM_LATENCY + 2;
 
   // Range checks
   localparam int unsigned END_W = ADDR_W + 1;
@@ -79,6 +81,12 @@ module lhj_ctrl_seq
   localparam int unsigned META_ENTRY_SHIFT = 2;
   localparam int unsigned META_ARRAYS_SHIFT = 1;
   localparam int unsigned DIRECTORY_ENTRY_SHIFT = 4;
+  localparam int unsigned RANGES = 3;
+  localparam int unsigned RANGE_IN = 0;
+  localparam int unsigned RANGE_OUT = 1;
+  localparam int unsigned RANGE_META = 2;
+  localparam int unsigned END_LOW_W = ADDR_W / 2;
+  localparam int unsigned END_HIGH_W = END_W - END_LOW_W;
 
   // The paged build has no count pass and no output range
   localparam bit PAGED = (BUILD == BUILD_PAGED);
@@ -101,6 +109,7 @@ module lhj_ctrl_seq
   logic                        read_sent_q;
   logic     [FETCH_STAGES-1:0] fetch_pipe_q;
   logic                        load_cfg;
+  logic                        add_low;
   logic                        fetch_done;
 
   // Validation
@@ -110,9 +119,6 @@ module lhj_ctrl_seq
   logic     [       END_W-1:0] data_bytes;
   logic     [       END_W-1:0] array_bytes;
   logic     [       END_W-1:0] meta_bytes;
-  logic     [       END_W-1:0] in_end_q;
-  logic     [       END_W-1:0] out_end_q;
-  logic     [       END_W-1:0] meta_end_q;
   logic                        zero_length_q;
   logic                        range_bad;
 
@@ -149,6 +155,7 @@ module lhj_ctrl_seq
   // Read the descriptor once per job
   assign ring_read_o = (phase_q == PHASE_FETCH) && !read_sent_q;
   assign load_cfg = fetch_pipe_q[RAM_LATENCY-1];
+  assign add_low = fetch_pipe_q[LOW_ADD_STAGE];
   assign fetch_done = fetch_pipe_q[FETCH_STAGES-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,25 +196,55 @@ module lhj_ctrl_seq
     end
   end
 
-  // Add range ends a cycle ahead of the checks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_end_q   <= '0;
-      out_end_q  <= '0;
-      meta_end_q <= '0;
-    end else if (fetch_done) begin
-      in_end_q   <= END_W'(cfg_q.in_addr) + data_bytes_q;
-      out_end_q  <= PAGED ? '0 : END_W'(cfg_q.out_addr) + data_bytes_q;
-      meta_end_q <= END_W'(cfg_q.meta_addr) + meta_bytes_q;
+  // Range ends
+  logic [RANGES-1:0][ADDR_W-1:0] range_base;
+  logic [RANGES-1:0][ END_W-1:0] range_bytes;
+  logic [RANGES-1:0]             range_used;
+  logic [RANGES-1:0]             low_carry_q;
+  logic [RANGES-1:0]             low_nonzero_q;
+  logic [RANGES-1:0]             range_over_q;
+
+  // Gather the three ranges
+  assign range_base[RANGE_IN] = cfg_q.in_addr;
+  assign range_base[RANGE_OUT] = cfg_q.out_addr;
+  assign range_base[RANGE_META] = cfg_q.meta_addr;
+  assign range_bytes[RANGE_IN] = data_bytes_q;
+  assign range_bytes[RANGE_OUT] = data_bytes_q;
+  assign range_bytes[RANGE_META] = meta_bytes_q;
+  assign range_used = PAGED ? RANGES'(1 << RANGE_IN | 1 << RANGE_META) : '1;
+
+  // Add each range end in two cycles, the low half first
+  // A range may end exactly at 2^48, so only an end with a lower bit set fails.
+  for (genvar range = 0; range < RANGES; range++) begin : gen_range
+    logic [END_LOW_W:0] low_sum;
+    logic [END_HIGH_W-1:0] high_sum;
+
+    assign low_sum = {1'b0, range_base[range][END_LOW_W-1:0]} +
+        {1'b0, range_bytes[range][END_LOW_W-1:0]};
+    assign high_sum = END_HIGH_W'(range_base[range][ADDR_W-1:END_LOW_W]) +
+        range_bytes[range][END_W-1:END_LOW_W] + END_HIGH_W'(low_carry_q[range]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_carry_q[range]   <= 1'b0;
+        low_nonzero_q[range] <= 1'b0;
+        range_over_q[range]  <= 1'b0;
+      end else begin
+        if (add_low) begin
+          low_carry_q[range]   <= low_sum[END_LOW_W];
+          low_nonzero_q[range] <= (low_sum[END_LOW_W-1:0] != '0);
+        end
+        if (fetch_done) begin
+          range_over_q[range] <= range_used[range] && high_sum[END_HIGH_W-1] &&
+              (low_nonzero_q[range] || high_sum[END_HIGH_W-2:0] != '0);
+        end
+      end
     end
   end
 
-  // Check fields in priority order
-  // A range may end exactly at 2^48, so only ends with a low bit set fail.
-  assign range_bad = (in_end_q[ADDR_W] && |in_end_q[ADDR_W-1:0]) ||
-                     (out_end_q[ADDR_W] && |out_end_q[ADDR_W-1:0]) ||
-                     (meta_end_q[ADDR_W] && |meta_end_q[ADDR_W-1:0]);
+  assign range_bad = (range_over_q != '0);
 
+  // Check fields in priority order
   always_comb begin
     check_status = STATUS_OK;
     if (cfg_q.part_bits == '0 || 32'(cfg_q.part_bits) > PARTITION_BITS_MAX) begin

@@ -6,7 +6,8 @@ module lhj_hist_prefix
   import lhj_pkg::*;
 #(
     parameter int unsigned PARTITION_BITS_MAX = PART_BITS_LIMIT,
-    parameter int unsigned SLOT_DEPTH = 4
+    // A read holds its credit for four cycles, so five keep one partition per cycle.
+    parameter int unsigned SLOT_DEPTH = 5
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -36,12 +37,18 @@ module lhj_hist_prefix
 
   logic                           walk_q;
   logic                           issuing_q;
+  logic                           restart_q;
+  logic       [              1:0] lanes_log2_q;
+  logic                           hold_heads_q;
   logic       [       PART_W-1:0] next_part_q;
   logic       [OUTSTANDING_W-1:0] outstanding_q;
   logic                           s1_valid_q;
   logic       [       PART_W-1:0] s1_part_q;
   logic                           s2_valid_q;
   logic       [       PART_W-1:0] s2_part_q;
+  logic                           s3_valid_q;
+  logic       [       PART_W-1:0] s3_part_q;
+  logic       [        LEN_W-1:0] count_q;
   logic       [        LEN_W-1:0] start_q;
   logic                           done_q;
 
@@ -49,11 +56,11 @@ module lhj_hist_prefix
   logic                           pop;
   logic       [          LEN_W:0] next_start;
   logic       [       SLOT_W-1:0] slot;
-  logic                           hold_heads;
   logic       [         SLOT_W:0] head_slots;
   logic       [         SLOT_W:0] head_tuples;
-  logic       [        LEN_W-1:0] count;
   logic                           head_held;
+  logic       [       SLOT_W-1:0] line_mask;
+  logic       [        LEN_W-1:0] head_end;
   logic       [        LEN_W-1:0] cursor_start;
   logic       [OUTSTANDING_W-1:0] queue_count;
   slot_init_t                     slot_init;
@@ -68,22 +75,28 @@ module lhj_hist_prefix
     if (!rst_ni) begin
       walk_q <= 1'b0;
       issuing_q <= 1'b0;
+      restart_q <= 1'b0;
       next_part_q <= '0;
       outstanding_q <= '0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
       done_q <= 1'b0;
     end else if (clear_i) begin
       walk_q <= 1'b0;
       issuing_q <= 1'b0;
+      restart_q <= 1'b0;
       next_part_q <= '0;
       outstanding_q <= '0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      restart_q <= start_i;
       outstanding_q <= outstanding_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(pop);
       done_q <= walk_q && !issuing_q && pop && (outstanding_q == OUTSTANDING_W'(1));
       if (start_i) begin
@@ -100,38 +113,55 @@ module lhj_hist_prefix
     end
   end
 
-  // Follow the reads through the RAM
+  // Copy the job fields of the walk at its start
+  // Heads are held only below the largest partition bits, where every partition owns two or more
+  // buffers. The top bit of the last partition is clear exactly then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_log2_q <= '0;
+      hold_heads_q <= 1'b0;
+    end else if (start_i) begin
+      lanes_log2_q <= tuple_log2_lanes(tuple_size_i);
+      hold_heads_q <= !last_part_i[PARTITION_BITS_MAX-1];
+    end
+  end
+
+  // Follow the reads through the RAM and take the count from its bank
+  // The count is registered, and zero without a read, so that the add below starts at registers
+  // with no select or enable in front of it.
   always_ff @(posedge clk_i) begin
     s1_part_q <= next_part_q;
     s2_part_q <= s1_part_q;
+    s3_part_q <= s2_part_q;
+    count_q   <= s2_valid_q ? count_i[s2_part_q[BANK_W-1:0]] : '0;
   end
 
   // Accumulate the start offset
-  assign next_start = {1'b0, start_q} + {1'b0, count};
+  assign next_start = {1'b0, start_q} + {1'b0, count_q};
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (restart_q) begin
       start_q <= '0;
-    end else if (s2_valid_q) begin
+    end else begin
       start_q <= next_start[LEN_W-1:0];
     end
   end
 
   // Convert the start to a slot
-  assign slot = SLOT_W'(start_q[SLOT_W-1:0] << tuple_log2_lanes(tuple_size_i));
+  assign slot = SLOT_W'(start_q[SLOT_W-1:0] << lanes_log2_q);
 
   // Decide whether fill will hold the head line
-  // Heads are held only below the largest partition bits, where every partition owns two or more
-  // buffers. The top bit of the last partition is clear exactly then.
-  assign hold_heads = !last_part_i[PARTITION_BITS_MAX-1];
   assign head_slots = (SLOT_W + 1)'(SLOTS) - (SLOT_W + 1)'(slot);
-  assign head_tuples = head_slots >> tuple_log2_lanes(tuple_size_i);
-  assign count = count_i[s2_part_q[BANK_W-1:0]];
-  assign head_held = hold_heads && (slot != '0) && (count >= LEN_W'(head_tuples));
+  assign head_tuples = head_slots >> lanes_log2_q;
+  assign head_held = hold_heads_q && (slot != '0) && (count_q >= LEN_W'(head_tuples));
 
   // Start the cursor of a held partition at its first full line
-  assign cursor_start = head_held ? start_q + LEN_W'(head_tuples) : start_q;
-  assign slot_init.part = s2_part_q;
+  // The start is rounded up by setting its bits within the line and adding one, so the carry
+  // chain starts at the start register and not behind the head size.
+  assign line_mask = SLOT_W'((SLOTS >> lanes_log2_q) - 1);
+  assign head_end = (start_q | LEN_W'(line_mask)) + 1'b1;
+  assign cursor_start = head_held ? head_end : start_q;
+  assign slot_init.part = s3_part_q;
   assign slot_init.slot = slot;
 
   // Queue first slots for fill
@@ -142,7 +172,7 @@ module lhj_hist_prefix
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (s2_valid_q),
+      .in_valid_i (s3_valid_q),
       .in_ready_o (slot_room),
       .in_data_i  (slot_init),
       .out_valid_o(slot_init_valid_o),
@@ -153,27 +183,32 @@ module lhj_hist_prefix
 
   assign read_o = issue;
   assign read_part_o = next_part_q;
-  assign write_o = s2_valid_q;
-  assign write_part_o = s2_part_q;
+  assign write_o = s3_valid_q;
+  assign write_part_o = s3_part_q;
   assign write_start_o = cursor_start;
   assign done_o = done_q;
   assign idle_o = !walk_q && (outstanding_q == '0) && !done_q;
 
   `LHJ_ASSERT_HANDSHAKE(SlotStable_A, slot_init_valid_o, slot_init_ready_i, slot_init_o, clk_i,
                         (rst_ni && !clear_i))
-  `LHJ_ASSERT(SlotRoom_A, s2_valid_q |-> slot_room)
+  `LHJ_ASSERT(SlotRoom_A, s3_valid_q |-> slot_room)
   `LHJ_ASSERT(OutstandingInRange_A, outstanding_q <= OUTSTANDING_W'(SLOT_DEPTH))
-  `LHJ_ASSERT(OutstandingMatches_A,
-              32'(outstanding_q) == 32'(queue_count) + 32'(s1_valid_q) + 32'(s2_valid_q))
+  `LHJ_ASSERT(
+      OutstandingMatches_A,
+      32'(outstanding_q) == 32'(queue_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q))
   `LHJ_ASSERT(SlotsInOrder_A, pop |=> (!slot_init_valid_o || clear_i || slot_init_o.part == $past
                               (slot_init_o.part) + 1'b1))
-  `LHJ_ASSERT(StartNoWrap_A, s2_valid_q |-> !next_start[LEN_W])
+  `LHJ_ASSERT(StartNoWrap_A, s3_valid_q |-> !next_start[LEN_W])
+  `LHJ_ASSERT(NoCountWithoutRead_A, !s3_valid_q |-> count_q == '0)
+  `LHJ_ASSERT(FieldsStable_A, walk_q |-> lanes_log2_q == tuple_log2_lanes(tuple_size_i))
   `LHJ_ASSERT(NoStartWhileBusy_A, start_i |-> !walk_q && outstanding_q == '0)
   `LHJ_ASSERT(DonePulse_A, done_q |=> !done_q)
-  `LHJ_ASSERT_KNOWN(CountKnown_A, s2_valid_q, count)
+  `LHJ_ASSERT_KNOWN(CountKnown_A, s3_valid_q, count_q)
+  `LHJ_ASSERT(HeadEndMatches_A,
+              s3_valid_q && head_held |-> head_end == start_q + LEN_W'(head_tuples))
   `LHJ_ASSERT(HeldCursorInPartition_A,
-              s2_valid_q && head_held |-> cursor_start <= next_start[LEN_W-1:0])
-  `LHJ_ASSERT(HeadWholeTuples_A, s2_valid_q && head_held |-> (head_tuples << tuple_log2_lanes(
-                                 tuple_size_i)) == head_slots)
+              s3_valid_q && head_held |-> cursor_start <= next_start[LEN_W-1:0])
+  `LHJ_ASSERT(HeadWholeTuples_A,
+              s3_valid_q && head_held |-> (head_tuples << lanes_log2_q) == head_slots)
 
 endmodule

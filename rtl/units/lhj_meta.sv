@@ -45,6 +45,12 @@ module lhj_meta
   logic [    NUMBER_W-1:0]            received_q;
   logic [       LEN_W-1:0]            previous_end_q;
 
+  // Count of the last response, subtracted a cycle after it arrives
+  logic                               count_valid_q;
+  logic [     ENTRY_W-1:0]            count_entry_q;
+  logic [       LEN_W-1:0]            count_end_q;
+  logic [       LEN_W-1:0]            count_base_q;
+
   // Line pair under assembly
   logic [     ENTRIES-1:0][LEN_W-1:0] counts_q;
   logic [     ENTRIES-1:0][LEN_W-1:0] ends_q;
@@ -84,7 +90,7 @@ module lhj_meta
   assign offset_rsp_ready_o = drop || !send_q;
   assign receive = offset_rsp_valid_i && !send_q && walk_q && !abort_i;
   assign entry = received_q[ENTRY_W-1:0];
-  assign count = offset_rsp_i - previous_end_q;
+  assign count = count_end_q - count_base_q;
   assign line_end = (entry == ENTRY_W'(ENTRIES - 1)) || (received_q == partitions - 1'b1);
   assign written = meta_wr_valid_o && meta_wr_ready_i;
 
@@ -161,14 +167,33 @@ module lhj_meta
     end
   end
 
+  // Hold each response for its count
+  // The response comes from the output queue of hist, so the subtraction waits a cycle and the
+  // line pair goes out once the last count is in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= 1'b0;
+    end else begin
+      count_valid_q <= receive;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (receive) begin
+      count_entry_q <= entry;
+      count_end_q   <= offset_rsp_i;
+      count_base_q  <= previous_end_q;
+    end
+  end
+
   // Reset the entries, so that the unused bytes of a short line are never unknown
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counts_q <= '0;
       ends_q   <= '0;
-    end else if (receive) begin
-      counts_q[entry] <= count;
-      ends_q[entry]   <= offset_rsp_i;
+    end else begin
+      if (count_valid_q) counts_q[count_entry_q] <= count;
+      if (receive) ends_q[entry] <= offset_rsp_i;
     end
   end
 
@@ -179,12 +204,12 @@ module lhj_meta
     end
   end
 
-  assign meta_wr_valid_o = send_q;
+  assign meta_wr_valid_o = send_q && !count_valid_q;
   assign meta_wr_o.addr = {send_ends_q ? ends_line_q : counts_line_q, LINE_ADDR_LSB'(0)};
   assign meta_wr_o.strb = strobe;
   assign meta_wr_o.data = send_ends_q ? ends_q : counts_q;
   assign done_o = done_q;
-  assign idle_o = !walk_q && !send_q && !wait_q && !done_q;
+  assign idle_o = !walk_q && !send_q && !wait_q && !done_q && !count_valid_q;
 
   `LHJ_ASSERT_HANDSHAKE(OffsetReqStable_A, offset_req_valid_o, offset_req_ready_i,
                         offset_req_part_o, clk_i, (rst_ni && !abort_i))
@@ -192,6 +217,7 @@ module lhj_meta
                         (rst_ni && !abort_i))
   `LHJ_ASSERT(ResponseRequested_A, receive |-> received_q < requested_q)
   `LHJ_ASSERT(EndsNeverFall_A, receive |-> offset_rsp_i >= previous_end_q)
+  `LHJ_ASSERT(CountBeforeSend_A, count_valid_q |-> !meta_wr_valid_o)
   `LHJ_ASSERT(NoStartWhileBusy_A, start |-> idle_o)
   `LHJ_ASSERT(NoResponseWhileIdle_A, offset_rsp_valid_i && !drop |-> walk_q)
   `LHJ_ASSERT(LinePairOrdered_A, written && send_ends_q |-> ends_line_q > counts_line_q)
