@@ -35,8 +35,8 @@ reports its end with a one-cycle done pulse.
      - Started work
      - Ends when
    * - ``PHASE_FETCH``
-     - ctrl reads the descriptor from the ring
-     - the descriptor is in the job registers
+     - ctrl reads the descriptor from the ring and adds the range ends in two steps
+     - the descriptor is in the job registers and every range end is known
    * - ``PHASE_VALIDATE``
      - ctrl checks every field
      - one cycle later, to ``PHASE_CLEAR`` or, for a bad field, to ``PHASE_POST``
