@@ -56,7 +56,6 @@ module lhj_ram_1r1w #(
     logic [WIDTH-1:0] held_bits;
     logic [LINE_W-1:0] read_line;
     logic [LINE_W-1:0] write_line;
-    logic [LANE_INDEX_W-1:0] write_lane;
     logic [TILE_W-1:0] read_tile;
     logic [TILE_W-1:0] write_tile;
     logic [PADDED_W-1:0] macro_wdata;
@@ -112,11 +111,9 @@ module lhj_ram_1r1w #(
     if (FOLD > 1) begin : gen_fold
       assign read_line  = LINE_W'(raddr_i >> FOLD_W);
       assign write_line = LINE_W'(write_addr_q >> FOLD_W);
-      assign write_lane = write_addr_q[FOLD_W-1:0];
     end else begin : gen_no_fold
       assign read_line  = LINE_W'(raddr_i);
       assign write_line = LINE_W'(write_addr_q);
-      assign write_lane = '0;
     end
 
     if (ROW_TILES > 1) begin : gen_tiled_line
@@ -130,10 +127,43 @@ module lhj_ram_1r1w #(
     // Place the write in its lane
     always_comb begin
       macro_wdata = '0;
-      macro_wmask = '0;
       for (int unsigned lane = 0; lane < FOLD; lane++) begin
         macro_wdata[lane*LANE_W+:WIDTH] = write_data_q;
-        if (LANE_INDEX_W'(lane) == write_lane) macro_wmask[lane*LANE_W+:WIDTH] = held_bits;
+      end
+    end
+
+    // Register the folded mask bit by bit
+    // One lane-select flop would drive every mask pin of its lane in every row
+    // tile, which missed the clock at synthesis, so each mask bit gets its own
+    // flop loaded with the held write.
+    if (FOLD > 1) begin : gen_lane_mask
+      logic [LANE_INDEX_W-1:0] next_lane;
+      logic [WIDTH-1:0] next_bits;
+      logic [PADDED_W-1:0] macro_wmask_q;
+
+      assign next_lane = waddr_i[FOLD_W-1:0];
+      if (GRANULES > 1) begin : gen_granule_bits
+        for (genvar granule = 0; granule < GRANULES; granule++) begin : gen_bits
+          assign next_bits[granule*GRANULE+:GRANULE] = {GRANULE{wmask_i[granule]}};
+        end
+      end else begin : gen_row_bits
+        assign next_bits = '1;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write_i) begin
+          macro_wmask_q <= '0;
+          for (int unsigned lane = 0; lane < FOLD; lane++) begin
+            if (LANE_INDEX_W'(lane) == next_lane) macro_wmask_q[lane*LANE_W+:WIDTH] <= next_bits;
+          end
+        end
+      end
+
+      assign macro_wmask = macro_wmask_q;
+    end else begin : gen_row_mask
+      always_comb begin
+        macro_wmask = '0;
+        macro_wmask[WIDTH-1:0] = held_bits;
       end
     end
 
