@@ -476,7 +476,9 @@ usable page at the head. While the head page has another size, ``STATUS`` bit 1
 and ``EVENTS`` bit 5 are set, and you remove the page with ``PAGE_DISCARD``
 after reading it from ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``. Both bits stay
 clear while no job waits for a page. ``PAGE_PUSH_LO`` ignores bits 11 to 3, and
-``PAGE_PUSH_HI`` reads zero in bits 31 to 16. Pages must not overlap the input
+``PAGE_PUSH_HI`` reads zero in bits 31 to 16. ``PAGE_HEAD_LO`` and
+``PAGE_HEAD_HI`` follow a push or a discard within three cycles of its write
+handshake, and may read zero until then. Pages must not overlap the input
 range, the directory or each other, and a page's last byte must lie below 2^48.
 
 A job rejected by validation takes no page. A job aborted by an error keeps the
