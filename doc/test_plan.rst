@@ -172,6 +172,9 @@ partition bits, with half of the partitions empty, and checks it byte for byte.
    * - ``abort_then_empty``
      - a write error mid-scatter with keys in a few partitions, then a job with keys only in their neighbours, so the partitions that were filling are empty. Run at 4,096 and 128 partitions.
      - R4
+   * - ``paged_error_waiting``
+     - paged build. A job of 40,000 tuples in 32 partitions gets four 4 KB pages on a fixed 1,500-cycle fabric, so it waits for a page with ``STATUS`` busy, ``PAGE_COUNT`` at 0 and reads and writes outstanding. The next R beat then carries SLVERR, and in a second job the next B response carries DECERR. No page is pushed. Each job must complete with ``READ_ERROR`` or ``WRITE_ERROR`` after every outstanding response, with ``PAGE_COUNT`` still 0, ``STATUS`` clear and writes only in its four pages and its directory. A clean job on new pages then passes ``lhj::check_paged``.
+     - use case 6, paged build
 
 Reset tests check that every ready, valid and ``irq_o`` output is low in every
 cycle of the reset, including the first, because the reset is asynchronous.
@@ -200,6 +203,9 @@ first cycle and must complete once the block leaves reset.
    * - ``irq_sources``
      - each ``EVENTS`` bit set alone, held low by its clear enable while the other enables are set, raising ``irq_o`` when enabled, kept by clearing the other bits and cleared by writing one
      - registers
+   * - ``paged_irq_sources``
+     - paged build. ``EVENTS`` bits 3 (ring below ``PAGE_THRESHOLD``), 4 (push into a full ring) and 5 (an 8 KB job behind a 4 KB head page) are each set alone, keep ``irq_o`` low while their enable is the only one clear, and raise it when enabled. A clear of bit 3 or 5 while its condition holds leaves the bit and ``irq_o`` set, and a clear once the condition is gone drops ``irq_o``. The waiting job and a clean job then pass ``lhj::check_paged``.
+     - registers, paged build
    * - ``status_busy``
      - ``STATUS`` busy polled during a job, set in every poll between the first read and the last write response, and clear when idle
      - registers
