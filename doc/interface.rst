@@ -87,6 +87,10 @@ ignored.
      - ``BUILD_INFO``
      - RO
      - [0] build (0 contiguous, 1 paged), [11:8] ``PARTITION_BITS_MAX``, [22:16] descriptor ring depth (64), [30:24] completion queue depth (64)
+   * - 0x00C
+     - ``CONTROL``
+     - RW
+     - [0] ``ENABLE``, reset 0, [1] ``ABORT``, write one, reads zero
    * - 0x010
      - ``STATUS``
      - RO
@@ -255,6 +259,34 @@ change one field and submit again. A submit into a full ring is dropped and
 sets ``EVENTS`` bit 2. Jobs run one at a time in submission order. A ring slot is
 freed when its job starts.
 
+Engine control
+--------------
+
+The engine takes descriptors from the ring only while ``CONTROL.ENABLE`` is set.
+``ENABLE`` is clear after reset, so you can fill the ring first and start the
+jobs with one write. Submits are accepted and counted in ``RING_COUNT`` whatever
+the value of ``ENABLE``. Clearing ``ENABLE`` stops the engine from taking the next
+descriptor, and a job already taken runs to its completion.
+
+A job is running from the cycle it is taken from the ring, when ``STATUS`` bit 0
+is set, to the cycle its completion is posted. Writing one to ``CONTROL.ABORT``
+while a job is running ends that job through the same path as an error
+response. From the cycle after the write handshake no ARVALID or AWVALID of the
+job is newly asserted, addresses already presented complete with their W
+beats, and every outstanding R beat and B response is accepted. The job then
+completes with status ``ABORTED`` and a tuple count of zero, which sets
+``EVENTS`` bit 1, and the next descriptor runs as if the aborted job had not been
+run. A job whose descriptor fails validation completes with its validation code
+even when ``ABORT`` is written during its fetch or validation, and a job that
+has already accepted an error response completes with the error code. Writing
+``ABORT`` while no job is running has no effect. The value written to
+``ENABLE`` in the same write takes effect as usual.
+
+An aborted job, whether ended by ``ABORT`` or by an error response, posts its
+completion within 16 cycles of the later of the abort (the ``ABORT`` write
+handshake or the accepted error response) and the last outstanding R beat or B
+response.
+
 Partition numbers
 -----------------
 
@@ -319,7 +351,7 @@ When a job ends, one record is placed in the 64-entry completion queue:
    * - tag
      - the descriptor tag
    * - status
-     - 0x00 ``OK``, a validation code, 0x10 ``READ_ERROR`` or 0x11 ``WRITE_ERROR``
+     - 0x00 ``OK``, a validation code, 0x10 ``READ_ERROR``, 0x11 ``WRITE_ERROR`` or 0x12 ``ABORTED``
    * - tuple count
      - the job length for ``OK``, zero otherwise
 
@@ -481,8 +513,8 @@ clear while no job waits for a page. ``PAGE_PUSH_LO`` ignores bits 11 to 3, and
 handshake, and may read zero until then. Pages must not overlap the input
 range, the directory or each other, and a page's last byte must lie below 2^48.
 
-A job rejected by validation takes no page. A job aborted by an error keeps the
-pages it has taken, so they are no longer in the ring, and you push them again
+A job rejected by validation takes no page. A job aborted by an error or by
+``ABORT`` keeps the pages it has taken, so they are no longer in the ring, and you push them again
 if you want to reuse them.
 
 Directory. After the last data write, the block writes the headers of the last
@@ -541,3 +573,15 @@ Where requests meet
      - the job's take goes first, and the discard removes the page after it
    * - a W1C clear of ``EVENTS`` bit 3 or 5 while its condition holds
      - the bit stays set
+   * - ``ABORT`` in the cycle an error response is accepted
+     - the error code is posted
+   * - ``ABORT`` in the cycle the job posts its completion
+     - the completion is posted with its own status, and the abort has no effect
+   * - ``ABORT`` while the job is in its fetch or validation
+     - ``ABORTED`` is posted without any memory access, unless the descriptor fails validation, in which case its validation code is posted
+   * - ``ENABLE`` cleared in the cycle the engine takes a descriptor
+     - the descriptor is taken and its job runs to completion, and no further descriptor is taken
+   * - paged build: ``ABORT`` while the job waits for a page
+     - the waiting write is never issued, ``STATUS`` bit 1 and ``EVENTS`` bit 5 stop being set, and ``ABORTED`` is posted
+   * - ``ABORT`` while the job is already ending after an error response
+     - the error code is posted

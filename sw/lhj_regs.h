@@ -7,6 +7,7 @@
 #define LHJ_REG_ID          0x000u
 #define LHJ_REG_VERSION     0x004u
 #define LHJ_REG_BUILD_INFO  0x008u
+#define LHJ_REG_CONTROL     0x00Cu
 #define LHJ_REG_STATUS      0x010u
 #define LHJ_REG_EVENTS      0x014u
 #define LHJ_REG_IRQ_ENABLE  0x018u
@@ -36,6 +37,10 @@
 #define LHJ_BUILD_INFO_BITS_MAX(v)     (((v) >> 8) & 0xFu)
 #define LHJ_BUILD_INFO_RING_DEPTH(v)   (((v) >> 16) & 0x7Fu)
 #define LHJ_BUILD_INFO_CPL_DEPTH(v)    (((v) >> 24) & 0x7Fu)
+
+/* CONTROL fields */
+#define LHJ_CONTROL_ENABLE (1u << 0)
+#define LHJ_CONTROL_ABORT  (1u << 1)
 
 /* STATUS fields */
 #define LHJ_STATUS_BUSY      (1u << 0)
@@ -126,5 +131,6 @@
 #define LHJ_STATUS_BAD_RANGE     0x07u
 #define LHJ_STATUS_READ_ERROR    0x10u
 #define LHJ_STATUS_WRITE_ERROR   0x11u
+#define LHJ_STATUS_ABORTED       0x12u
 
 #endif

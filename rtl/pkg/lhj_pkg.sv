@@ -90,7 +90,8 @@ package lhj_pkg;
     STATUS_BAD_HASH      = 8'h06,
     STATUS_BAD_RANGE     = 8'h07,
     STATUS_READ_ERROR    = 8'h10,
-    STATUS_WRITE_ERROR   = 8'h11
+    STATUS_WRITE_ERROR   = 8'h11,
+    STATUS_ABORTED       = 8'h12
   } status_e;
 
   // Free-page ring and page chains
