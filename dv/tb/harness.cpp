@@ -143,6 +143,7 @@ void Harness::step(unsigned cycles) {
 
 void Harness::reset(unsigned cycles) {
   lite = LiteDrive{};
+  enabled_ = false;
   rst_n_ = false;
   hbm.reset();
   step(cycles);
@@ -151,6 +152,13 @@ void Harness::reset(unsigned cycles) {
 }
 
 void Harness::write_reg(uint32_t addr, uint32_t data, uint8_t strb, bool immediate) {
+  // Enable the engine once, unless the test steers CONTROL itself
+  if (addr == LHJ_REG_CONTROL) {
+    enabled_ = true;
+  } else if (addr == LHJ_REG_SUBMIT && auto_enable && !enabled_) {
+    write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE, 0xF, immediate);
+  }
+
   // Present AW and W together, or one ahead of the other
   unsigned aw_delay = 0, w_delay = 0;
   if (lite_random && !immediate) {

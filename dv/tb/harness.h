@@ -39,6 +39,8 @@ class Harness {
   ProtocolChecker checker;
   LiteDrive lite;
   bool lite_random = true;
+  // Set CONTROL.ENABLE ahead of the first submit after each reset
+  bool auto_enable = true;
 
   // Test hook called every cycle with the sample, after the checker and the fabric model
   std::function<void(const PortSample&, uint64_t)> monitor;
@@ -73,6 +75,7 @@ class Harness {
   bool rst_n_ = false;
   uint64_t cycle_ = 0;
   uint64_t deadline_ = 0;
+  bool enabled_ = false;
   std::string deadline_what_;
 };
 
