@@ -7,11 +7,15 @@ TB_BUILD_DIR ?= build/verilator
 TB_SOURCES := $(wildcard dv/tb/*.cpp) $(TB_MODEL_DIR)/lhj_model.cpp $(TB_MODEL_DIR)/lhj_stim.cpp
 TB_HEADERS := $(wildcard dv/tb/*.h) $(wildcard $(TB_MODEL_DIR)/*.h) sw/lhj_regs.h
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) -I$(CURDIR)/sw
-TB_CFLAGS := -std=c++17 -O2 $(TB_INCLUDES)
+TB_CFLAGS := -std=c++17 $(TB_INCLUDES)
+
+# Compile the generated C++ at -O1. At -O2 one generated file took thirty
+# times as long to compile for about 7% faster simulation.
+TB_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj.f 2>/dev/null)
 
 TB_VERILATOR_FLAGS := --cc --exe --build -j 0 --top-module lhj_top -f rtl/lhj.f \
-	--assert --x-assign unique --x-initial unique -O3 \
+	--assert --x-assign unique --x-initial unique -O3 $(TB_OPT_FLAGS) \
 	-CFLAGS "$(TB_CFLAGS)"
 
 $(TB_BUILD_DIR)/lhj_tb: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_SOURCES) rtl/lhj.f
