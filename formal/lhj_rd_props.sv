@@ -51,6 +51,7 @@ module lhj_rd_props
     input logic                      read_issue,
     input logic [    ROB_SLOT_W-1:0] drain_slot_q,
     input logic [  BEAT_INDEX_W-1:0] drain_index_q,
+    input logic                      head_ready_q,
 
     input logic  beat_valid_o,
     input logic  beat_ready_i,
@@ -255,6 +256,7 @@ module lhj_rd_props
       RdOutstandingBusy_A : assert ((outstanding_q & ~slot_busy_q) == '0);
       RdSlotState_A : assert (slot_state_ok == '1);
       RdRowsWritten_A : assert ((row_valid_q & ~row_written) == '0);
+      RdHeadReady_A : assert (head_ready_q == row_valid_q[{drain_slot_q, drain_index_q}]);
       RdRBeatOwner_A : assert (!r_valid_q || (r_last_q ? !outstanding_q[r_slot_q] : outstanding_q[r_slot_q]) &&
                                 r_last_q == (r_index_q == burst_len_q[r_slot_q]));
       RdReadOrder_A : assert (!read_issue || (bursts_in_flight != '0 &&
@@ -314,6 +316,7 @@ module lhj_rd_props
   `LHJ_ASSERT(RdOutstandingBusy_A, (outstanding_q & ~slot_busy_q) == '0)
   `LHJ_ASSERT(RdSlotState_A, slot_state_ok == '1)
   `LHJ_ASSERT(RdRowsWritten_A, (row_valid_q & ~row_written) == '0)
+  `LHJ_ASSERT(RdHeadReady_A, head_ready_q == row_valid_q[{drain_slot_q, drain_index_q}])
   `LHJ_ASSERT(RdRBeatOwner_A, r_valid_q |-> (r_last_q ? !outstanding_q[r_slot_q] : outstanding_q[r_slot_q]) &&
                                             r_last_q == (r_index_q == burst_len_q[r_slot_q]))
   `LHJ_ASSERT(RdReadOrder_A, read_issue |-> bursts_in_flight != '0 &&

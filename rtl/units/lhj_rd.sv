@@ -124,6 +124,10 @@ module lhj_rd
   logic [ROB_SLOT_W-1:0] drain_slot_q;
   logic [BEAT_INDEX_W-1:0] drain_index_q;
   logic [ROW_W-1:0] read_row;
+  logic [ROW_W-1:0] next_row;
+  logic slot_last;
+  logic next_ready;
+  logic head_ready_q;
   logic first_item_q;
   logic odd_beat_q;
   logic needs_read;
@@ -387,10 +391,11 @@ module lhj_rd
   // so the rotator never has to emit two beats for one read.
   assign read_row = {drain_slot_q, drain_index_q};
   assign needs_read = (reads_left_q != '0);
-  assign issue = (items_left_q != '0) && !stopping &&
-      (!needs_read || row_valid_q[read_row]) && (first_item_q || (credit_q != '0));
+  assign issue = (items_left_q != '0) && !stopping && (!needs_read || head_ready_q) &&
+      (first_item_q || (credit_q != '0));
   assign read_issue = issue && needs_read;
-  assign slot_done = read_issue && (drain_index_q == slot_len_q[drain_slot_q]);
+  assign slot_last = (drain_index_q == slot_len_q[drain_slot_q]);
+  assign slot_done = read_issue && slot_last;
 
   // Mark tuple starts
   always_comb begin
@@ -445,6 +450,25 @@ module lhj_rd
           drain_index_q <= drain_index_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Find the row that follows the head
+  assign next_row = slot_last ? {drain_slot_q + 1'b1, BEAT_INDEX_W'(0)} :
+      {drain_slot_q, drain_index_q + 1'b1};
+  assign next_ready = row_valid_q[next_row] || (rob_write && (write_row == next_row));
+
+  // The valid bit of the head row is looked up a cycle ahead, so the row lookup
+  // stays out of the cycle that decides an issue and steps the drain counters.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= 1'b0;
+    end else if (pass_start || stopping) begin
+      head_ready_q <= 1'b0;
+    end else if (read_issue) begin
+      head_ready_q <= next_ready;
+    end else if (rob_write && (write_row == read_row)) begin
+      head_ready_q <= 1'b1;
     end
   end
 
@@ -593,6 +617,8 @@ module lhj_rd
   `LHJ_ASSERT(WriteFreeRow_A, rob_write |-> !row_valid_q[write_row])
   `LHJ_ASSERT(RowsInBusySlots_A, (row_valid_q & ~busy_rows) == '0)
   `LHJ_ASSERT(ReadBusySlot_A, read_issue |-> slot_busy_q[drain_slot_q])
+  `LHJ_ASSERT(HeadReady_A, head_ready_q == row_valid_q[read_row])
+  `LHJ_ASSERT(NoIssueInSetup_A, setup_q |-> !issue)
   `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
   `LHJ_ASSERT(NoPushWhenFull_A, queue_push |-> queue_room)
   `LHJ_ASSERT(QueueBehindRegister_A, queue_valid |-> beat_valid_q)
