@@ -23,6 +23,7 @@ set defines [setting SYNTH_DEFINES]
 set parameters [setting SYNTH_PARAMETERS]
 set threads [setting SYNTH_THREADS]
 set flop_array_bits [setting SYNTH_FLOP_ARRAY_BITS]
+set margin_ps [setting SYNTH_MARGIN_PS]
 
 # Split a file list into include folders and sources
 set includes {}
@@ -75,24 +76,69 @@ write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
 report_checks -path_count 200000 -slack_max 0 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 40 > $out_dir/paths.rpt
-report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_estimate -path_count 20 > $out_dir/estimate.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/design_rules.rpt
 
-# Worst path of each failing register group
+report_checks -path_count 400000 -slack_max $margin_ps -format end > $out_dir/margins_end.rpt
+
+# Stop on a missing report
+proc fail {message} {
+  puts stderr "synth: $message"
+  exit 1
+}
+
+foreach name {results endpoints paths estimate cells memories design_rules margins_end} {
+  set path $out_dir/$name.rpt
+  if {![file exists $path]} { fail "$path was not written" }
+}
+foreach name {results paths estimate cells} {
+  if {[file size $out_dir/$name.rpt] == 0} { fail "$out_dir/$name.rpt is empty" }
+}
+
+# Read an endpoint list
+# Every line must name an endpoint and its slack, so that a change in the
+# report format cannot pass as a clean result. An empty list is the single
+# line "no path is found".
+proc read_endpoints {path} {
+  set endpoints {}
+  set handle [open $path r]
+  set lines [lsearch -all -inline -not -exact [split [read $handle] "\n"] ""]
+  close $handle
+  if {$lines eq [list "no path is found"]} {
+    return $endpoints
+  }
+  foreach line $lines {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+),} $line -> endpoint slack]} {
+      fail "unparsed line in $path: $line"
+    }
+    lappend endpoints $endpoint $slack
+  }
+  return $endpoints
+}
+
+# Name the register group of an endpoint
 # Endpoints are grouped by register name without bit indexes, so that each
 # group names one pipeline stage of a unit.
+proc endpoint_group {endpoint} {
+  regsub -all {\[[0-9]+\]} [lindex [split $endpoint "\$"] 0] {[*]} group
+  return $group
+}
+
+# Worst path of each failing register group
 set groups {}
 set failing 0
-set endpoint_handle [open $out_dir/endpoints.rpt r]
-foreach line [split [read $endpoint_handle] "\n"] {
-  if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> endpoint slack]} continue
+foreach {endpoint slack} [read_endpoints $out_dir/endpoints.rpt] {
+  if {$slack >= 0} continue
   incr failing
-  regsub -all {\[[0-9]+\]} [lindex [split $endpoint "\$"] 0] {[*]} group
+  set group [endpoint_group $endpoint]
   if {![dict exists $groups $group]} { dict set groups $group $endpoint }
 }
-close $endpoint_handle
+set worst [worst_slack -max]
+if {($worst < 0) != ($failing > 0)} {
+  fail "worst slack $worst ps disagrees with $failing failing endpoints"
+}
 set group_report $out_dir/groups.rpt
 set group_handle [open $group_report w]
 puts $group_handle "Failing endpoints: $failing in [dict size $groups] register groups"
@@ -106,6 +152,32 @@ dict for {group endpoint} $groups {
   report_checks -to $endpoint >> $group_report
 }
 
+# Margin of each register group
+# Groups within the margin are listed worst first, with the worst slack of
+# each unit below them.
+set group_slack {}
+set unit_slack {}
+foreach {endpoint slack} [read_endpoints $out_dir/margins_end.rpt] {
+  set group [endpoint_group $endpoint]
+  set unit [expr {[string first . $group] < 0 ? "ports" : [lindex [split $group .] 0]}]
+  if {![dict exists $group_slack $group] || $slack < [dict get $group_slack $group]} {
+    dict set group_slack $group $slack
+  }
+  if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+    dict set unit_slack $unit $slack
+  }
+}
+set margin_handle [open $out_dir/margins.rpt w]
+puts $margin_handle "Register groups with less than $margin_ps ps of setup slack"
+foreach {group slack} [lsort -stride 2 -index 1 -real [dict get $group_slack]] {
+  puts $margin_handle [format "%10.1f  %s" $slack $group]
+}
+puts $margin_handle "\nWorst setup slack of each unit below $margin_ps ps"
+foreach {unit slack} [lsort -stride 2 -index 1 -real [dict get $unit_slack]] {
+  puts $margin_handle [format "%10.1f  %s" $slack $unit]
+}
+close $margin_handle
+
 # Summary
 set cells [get_cells -hierarchical *]
 set macro_count 0
@@ -116,14 +188,16 @@ foreach macro $macros {
   lappend macro_lines [format "%-30s %d" "macros $macro" $count]
 }
 set flops [expr {[llength [all_registers -cells]] - $macro_count}]
-set estimate_slack "none"
 set estimate_handle [open $out_dir/estimate.rpt r]
-regexp {slack (-?[0-9.]+)} [read $estimate_handle] -> estimate_slack
+set estimate_text [read $estimate_handle]
 close $estimate_handle
+if {![regexp {slack (-?[0-9.]+)} $estimate_text -> estimate_slack]} {
+  fail "no slack in $out_dir/estimate.rpt"
+}
 
 set lines {}
 lappend lines [format "%-30s %s" "clock period (ps)" [get_property [get_clocks clk] period]]
-lappend lines [format "%-30s %.1f" "worst setup slack (ps)" [worst_slack -max]]
+lappend lines [format "%-30s %.1f" "worst setup slack (ps)" $worst]
 lappend lines [format "%-30s %.1f" "total negative slack (ps)" [total_negative_slack -max]]
 lappend lines [format "%-30s %d" "failing endpoints" $failing]
 lappend lines [format "%-30s %s" "estimated slack, layout (ps)" $estimate_slack]

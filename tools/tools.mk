@@ -34,11 +34,18 @@ SYNTH_ENV = SYNTH_TOP='$(TOP)' SYNTH_FILELIST='$(FILELIST)' SYNTH_DIR='$(SYNTH_D
   SYNTH_SDC='$(SYNTH_SDC)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
   SYNTH_MACROS='$(SYNTH_MACROS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_DEFINES='$(SYNTH_DEFINES)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_THREADS='$(JOBS)' \
-  SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)'
+  SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)' SYNTH_MARGIN_PS='$(SYNTH_MARGIN_PS)'
 
-synth-netlist:
+# One netlist target for each build
+SYNTH_NETLISTS := $(addprefix synth-netlist-,$(SYNTH_BUILDS))
+$(foreach build,$(SYNTH_BUILDS),$(eval synth-netlist-$(build): SYNTH_BUILD := $(build)))
+
+.PHONY: $(SYNTH_NETLISTS)
+
+# Clear the last run's results so that none of them outlives a failed run
+$(SYNTH_NETLISTS):
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_DIR)/run.json $(SYNTH_DIR)/summary.txt
+	@rm -f $(SYNTH_DIR)/run.json $(SYNTH_DIR)/summary.txt $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/$(TOP).v
 	$(SYNTH_ENV) $(SYNTH_TOOL) --no-guess --run-record $(SYNTH_DIR)/run.json tools/synth.tcl 2>&1 \
 	  | tee $(SYNTH_DIR)/synth.log
 	@if grep -q '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log; then \
