@@ -44,7 +44,7 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test mutants synth synth-netlist format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test mutants synth format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
@@ -52,7 +52,7 @@ help:
 	@echo "make test         testbench on the simulator and on Verilator"
 	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
 	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
-	@echo "make synth        synthesis of the contiguous build for ASAP7 at the slow corner"
+	@echo "make synth        synthesis of both builds for ASAP7 at the slow corner"
 	@echo "make mutants      one-line RTL faults against their tests"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
@@ -102,12 +102,18 @@ test:
 	  build/test/full.log build/test/paged.log build/test/smoke.log || status=1; \
 	exit $$status
 
-# Synthesis of the full-size contiguous build with the RAM macros
+# Synthesis of each full-size build with the RAM macros
+# The builds run one after the other to keep to JOBS threads. A failed run or
+# a summary without every figure fails the target once both have run.
 synth:
-	@echo "synth: synthesis of $(TOP), $(SYNTH_BUILD) build, into $(SYNTH_DIR)"
-	@$(MAKE) synth-netlist
-	@echo "synth: summary"
-	@cat $(SYNTH_DIR)/summary.txt
+	@status=0; \
+	for build in $(SYNTH_BUILDS); do \
+	  echo "synth: synthesis of $(TOP), $$build build, into $(SYNTH_ROOT)/$$build"; \
+	  $(MAKE) synth-netlist-$$build || status=1; \
+	done; \
+	echo "synth: summary"; \
+	$(PYTHON) syn/summary.py --macros '$(SYNTH_MACROS)' $(addprefix $(SYNTH_ROOT)/,$(SYNTH_BUILDS)) || status=1; \
+	exit $$status
 
 # Apply each one-line fault of the mutant table to a copy and run its tests
 mutants:

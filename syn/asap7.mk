@@ -27,9 +27,15 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_FLOP_ARRAY_BITS := 4096
 
 # Design
-SYNTH_BUILD := contiguous
+# Each shipped build is synthesized whole at full size into its own folder.
+# SYNTH_BUILD is set by the rule of each build.
+SYNTH_BUILDS := $(BUILDS)
 SYNTH_DEFINES := LHJ_ASAP7_MACROS
-SYNTH_PARAMETERS := BUILD=lhj_pkg::$(BUILD_NAME_$(SYNTH_BUILD)) PARTITION_BITS_MAX=12
+SYNTH_PARAMETERS = BUILD=lhj_pkg::$(BUILD_NAME_$(SYNTH_BUILD)) PARTITION_BITS_MAX=12
 SYNTH_SDC := syn/lhj_top.sdc
-SYNTH_DIR := build/synth
+SYNTH_ROOT := build/synth
+SYNTH_DIR = $(SYNTH_ROOT)/$(SYNTH_BUILD)
+
+# Register groups with less setup slack than this are listed in margins.rpt
+SYNTH_MARGIN_PS := 250
 SYNTH_MODELS := $(wildcard syn/models/*.sv)
