@@ -158,7 +158,9 @@ bytes. Up to 16 bursts are outstanding, each owning one 16-beat slot of the
 reorder buffer and the ARID of that slot. An AR is issued only when its slot is
 free, so RREADY is high outside reset. Beats leave the reorder buffer in address
 order through a byte rotator that removes the start offset, and the slot is freed
-when its last beat leaves. The beat leaves rd from an output register. An AR is
+when its last beat leaves. The valid bit of the row that the drain reads next is
+looked up a cycle ahead and held in a register, so a read is issued from
+registered state alone. The beat leaves rd from an output register. An AR is
 presented at most every other cycle, which is ample for 16-beat bursts.
 
 ``lhj_hash`` computes ``(f(key) >> shift) & (2^bits - 1)`` in four stages for
