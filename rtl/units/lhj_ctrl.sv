@@ -83,6 +83,10 @@ module lhj_ctrl
   logic                                     cpl_pop;
   logic                                     busy;
 
+  // Engine control
+  logic                                     enable;
+  logic                                     abort_request;
+
   // Descriptor ring
   logic                                     ring_overflow;
   logic                                     ring_read;
@@ -144,7 +148,9 @@ module lhj_ctrl
       .desc_o            (staging),
       .submit_o          (submit),
       .cpl_pop_o         (cpl_pop),
-      .irq_o             (irq_o)
+      .irq_o             (irq_o),
+      .enable_o          (enable),
+      .abort_request_o   (abort_request)
   );
 
   lhj_ctrl_ring u_ring (
@@ -182,6 +188,8 @@ module lhj_ctrl
   ) u_seq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .enable_i           (enable),
+      .abort_request_i    (abort_request),
       .ring_empty_i       (ring_count == '0),
       .ring_read_o        (ring_read),
       .ring_grant_i       (ring_grant),

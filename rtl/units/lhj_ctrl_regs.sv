@@ -67,13 +67,18 @@ module lhj_ctrl_regs
     output logic [DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_o,
     output logic                                   submit_o,
     output logic                                   cpl_pop_o,
-    output logic                                   irq_o
+    output logic                                   irq_o,
+
+    // Engine control
+    output logic enable_o,
+    output logic abort_request_o
 );
 
   // Register offsets
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD_INFO = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CONTROL = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_EVENTS = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
@@ -113,6 +118,10 @@ module lhj_ctrl_regs
   localparam int unsigned EVENT_PAGE_DROPPED = 4;
   localparam int unsigned EVENT_PAGE_MISMATCH = 5;
 
+  // Control fields
+  localparam int unsigned CONTROL_ENABLE = 0;
+  localparam int unsigned CONTROL_ABORT = 1;
+
   // Word addressing
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned DESC_INDEX_W = $clog2(DESC_WORDS);
@@ -134,6 +143,10 @@ module lhj_ctrl_regs
   logic                                            w_held_d;
   logic                                            bvalid_d;
   logic  [       AXIL_ADDR_W-1:0]                  write_addr;
+  logic                                            write_arrive;
+  logic  [       AXIL_ADDR_W-1:0]                  arrive_addr;
+  logic  [       AXIL_DATA_W-1:0]                  arrive_data;
+  logic  [       AXIL_STRB_W-1:0]                  arrive_strb;
 
   // Read channel
   logic                                            arready_q;
@@ -153,6 +166,8 @@ module lhj_ctrl_regs
   logic  [          EVENTS_W-1:0]                  events_set;
   logic  [          EVENTS_W-1:0]                  events_clear;
   logic  [          EVENTS_W-1:0]                  irq_enable_q;
+  logic                                            enable_q;
+  logic                                            abort_request_q;
   logic                                            unused_bits;
   logic                                            irq_q;
   logic                                            submit_q;
@@ -217,6 +232,28 @@ module lhj_ctrl_regs
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = AXI_RESP_OKAY;
 
+  // Take the address and data of a write in the cycle of its last handshake
+  assign write_arrive = aw_held_d && w_held_d;
+  assign arrive_addr = {
+    aw_held_q ? aw_word_q : s_axil_awaddr_i[AXIL_ADDR_W-1:WORD_LSB], WORD_LSB'(0)
+  };
+  assign arrive_data = w_held_q ? w_data_q : s_axil_wdata_i;
+  assign arrive_strb = w_held_q ? w_strb_q : s_axil_wstrb_i;
+
+  // Register ABORT from the handshake rather than from write_go
+  // The abort then reaches the units in the cycle after the handshake, a cycle
+  // ahead of the other register writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_request_q <= 1'b0;
+    end else begin
+      abort_request_q <= write_arrive && (arrive_addr == REG_CONTROL) && arrive_strb[0] &&
+          arrive_data[CONTROL_ABORT];
+    end
+  end
+
+  assign abort_request_o = abort_request_q;
+
   // Decode the write
   assign write_addr = {aw_word_q, WORD_LSB'(0)};
   assign desc_write = write_go &&
@@ -234,15 +271,19 @@ module lhj_ctrl_regs
     end
   end
 
-  // Write interrupt enables and commands
+  // Write enables and commands
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
+      enable_q <= 1'b0;
       submit_q <= 1'b0;
       pop_q <= 1'b0;
     end else begin
       if (write_go && write_addr == REG_IRQ_ENABLE && w_strb_q[0]) begin
         irq_enable_q <= w_data_q[EVENTS_W-1:0];
+      end
+      if (write_go && write_addr == REG_CONTROL && w_strb_q[0]) begin
+        enable_q <= w_data_q[CONTROL_ENABLE];
       end
       submit_q <= write_go && (write_addr == REG_SUBMIT);
       pop_q <= write_go && (write_addr == REG_CPL_POP);
@@ -310,6 +351,7 @@ module lhj_ctrl_regs
   assign submit_o = submit_q;
   assign cpl_pop_o = pop_q;
   assign irq_o = irq_q;
+  assign enable_o = enable_q;
 
   // Accept a read and return its data two cycles later
   assign ar_handshake = arready_q && s_axil_arvalid_i;
@@ -349,6 +391,7 @@ module lhj_ctrl_regs
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
       REG_BUILD_INFO: read_data = BUILD_INFO_VALUE;
+      REG_CONTROL: read_data = AXIL_DATA_W'(enable_q);
       REG_STATUS: read_data = AXIL_DATA_W'({PAGED && page_mismatch_i, busy_i});
       REG_EVENTS: read_data = AXIL_DATA_W'(events_q);
       REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_q);
@@ -382,6 +425,9 @@ module lhj_ctrl_regs
   `LHJ_ASSERT(OneAddress_A, aw_handshake |-> !aw_held_q && !bvalid_q)
   `LHJ_ASSERT(OneData_A, w_handshake |-> !w_held_q && !bvalid_q)
   `LHJ_ASSERT(OneRead_A, ar_handshake |-> !read_go_q && !rvalid_q)
+  `LHJ_ASSERT(ArriveBeforeGo_A, write_arrive |=> write_go && write_addr == $past(arrive_addr)
+                                && w_data_q == $past(arrive_data) && w_strb_q == $past(arrive_strb))
+  `LHJ_ASSERT(AbortFromControl_A, abort_request_q |-> write_go && write_addr == REG_CONTROL)
   `LHJ_ASSERT(OneCommand_A, $onehot0({submit_q, pop_q, page_push_q, page_discard_q}))
   `LHJ_ASSERT(
       PagedRegistersQuiet_A,

@@ -11,6 +11,10 @@ module lhj_ctrl_seq
     input logic clk_i,
     input logic rst_ni,
 
+    // Engine control
+    input logic enable_i,
+    input logic abort_request_i,
+
     // Descriptor ring
     input  logic                                   ring_empty_i,
     output logic                                   ring_read_o,
@@ -130,6 +134,14 @@ module lhj_ctrl_seq
   logic                        job_error;
   logic     [  IDLE_RUN_W-1:0] idle_run_q;
   logic                        abort_done;
+
+  // Aborts from CONTROL
+  logic                        abortable_q;
+  logic                        abort_hit;
+  logic                        abort_now;
+  logic                        abort_pending_q;
+  logic                        abort_seen;
+  status_e                     post_status;
 
   // Unpack a descriptor into the job configuration
   function automatic job_cfg_t desc_to_cfg(logic [DESC_WORDS-1:0][AXIL_DATA_W-1:0] words);
@@ -296,18 +308,44 @@ module lhj_ctrl_seq
 
   assign abort_done = units_idle_i && (idle_run_q == IDLE_RUN_W'(ABORT_IDLE_CYCLES - 1));
 
+  // Accept an abort only for a job that ran in the cycle of the write
+  // The request is a cycle old, so a job that posted in the write's cycle is
+  // gone and one taken in it had not started.
+  assign abort_hit  = abort_request_i && abortable_q;
+  assign abort_now  = abort_hit && work_phase;
+  assign abort_seen = abort_hit || abort_pending_q;
+
+  // Hold an abort of the fetch until validation decides
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abortable_q <= 1'b0;
+      abort_pending_q <= 1'b0;
+    end else begin
+      abortable_q <= !(phase_q inside {PHASE_IDLE, PHASE_POST});
+      abort_pending_q <= (phase_q == PHASE_FETCH) && abort_seen;
+    end
+  end
+
   // Step through the phases
   always_comb begin
     phase_d = phase_q;
     unique case (phase_q)
       PHASE_IDLE: begin
-        if (!ring_empty_i && cpl_room_i) phase_d = PHASE_FETCH;
+        if (enable_i) begin
+          if (!ring_empty_i && cpl_room_i) phase_d = PHASE_FETCH;
+        end
       end
       PHASE_FETCH: begin
         if (fetch_done) phase_d = PHASE_VALIDATE;
       end
       PHASE_VALIDATE: begin
-        phase_d = (check_status == STATUS_OK) ? PHASE_CLEAR : PHASE_POST;
+        if (check_status != STATUS_OK) begin
+          phase_d = PHASE_POST;
+        end else if (abort_seen) begin
+          phase_d = PHASE_ABORT;
+        end else begin
+          phase_d = PHASE_CLEAR;
+        end
       end
       PHASE_CLEAR: begin
         if (clear_done && PAGED) begin
@@ -344,14 +382,18 @@ module lhj_ctrl_seq
         phase_d = PHASE_IDLE;
       end
     endcase
-    if (job_error) phase_d = PHASE_ABORT;
+    if (job_error || abort_now) phase_d = PHASE_ABORT;
   end
 
   // Record the job status
+  // An error response in the cycle the abort arrives came after the write, so
+  // the abort wins it.
   always_comb begin
     status_d = status_q;
     if (phase_q == PHASE_VALIDATE) begin
-      status_d = check_status;
+      status_d = (check_status == STATUS_OK && abort_seen) ? STATUS_ABORTED : check_status;
+    end else if (abort_now) begin
+      status_d = STATUS_ABORTED;
     end else if (job_error) begin
       status_d = rd_error_i ? STATUS_READ_ERROR : STATUS_WRITE_ERROR;
     end
@@ -375,18 +417,20 @@ module lhj_ctrl_seq
 
   assign phase_o = phase_q;
   assign phase_start_o = phase_start_q;
-  assign abort_o = abort_q;
+  assign abort_o = abort_q || abort_now;
   assign busy_o = busy_q;
   assign cfg_o = cfg_q;
 
   // Post the completion record
+  // An abort that arrives in the post of a clean job turns its record to ABORTED.
   assign cpl_push_o = (phase_q == PHASE_POST);
+  assign post_status = (abort_hit && status_q == STATUS_OK) ? STATUS_ABORTED : status_q;
 
   always_comb begin
     cpl_o = '0;
     cpl_o.tag = cfg_q.tag;
-    cpl_o.status = status_q;
-    cpl_o.count = (status_q == STATUS_OK) ? cfg_q.length : '0;
+    cpl_o.status = post_status;
+    cpl_o.count = (post_status == STATUS_OK) ? cfg_q.length : '0;
   end
 
   // Phases
@@ -399,10 +443,59 @@ module lhj_ctrl_seq
 
   // Fetch and post
   `LHJ_ASSERT(OneReadPerJob_A, ring_grant_i |-> ring_read_o)
+  `LHJ_ASSERT(NoTakeWhileDisabled_A, $rose(busy_q) |-> $past(enable_i))
+  `LHJ_ASSERT(IdleOnlyAfterPost_A, $fell(busy_q) |-> $past(cpl_push_o))
   `LHJ_ASSERT(PostWithRoom_A, cpl_push_o |-> cpl_room_i)
   `LHJ_ASSERT(ErrorCountZero_A, cpl_push_o && status_q != STATUS_OK |-> cpl_o.count == '0)
   `LHJ_COVER(ZeroLengthJob_C, cpl_push_o && status_q == STATUS_OK && zero_length_q)
   `LHJ_COVER(BothErrors_C, job_error && rd_error_i && wr_error_i)
   `LHJ_COVER(ErrorInMeta_C, job_error && phase_q == PHASE_META)
+
+  // Pair every descriptor read from the ring with one completion, and note
+  // whether a job ran in the previous cycle
+`ifndef SYNTHESIS
+  logic job_open_q;
+  logic was_running_q;
+  logic abort_ignored;
+  logic abort_ended;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q <= 1'b0;
+    end else if (ring_grant_i) begin
+      job_open_q <= 1'b1;
+    end else if (cpl_push_o) begin
+      job_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_running_q <= 1'b0;
+    end else begin
+      was_running_q <= busy_q && !cpl_push_o;
+    end
+  end
+
+  assign abort_ignored = !abort_o && (phase_d != PHASE_ABORT) && (post_status == status_q);
+  assign abort_ended   = (phase_q == PHASE_ABORT) || (cpl_push_o && post_status != STATUS_OK);
+`endif
+
+  `LHJ_ASSERT(OneJobAtATime_A, ring_grant_i |-> !job_open_q && !cpl_push_o)
+  `LHJ_ASSERT(OnePostPerJob_A, cpl_push_o |-> job_open_q)
+
+  // Aborts
+  // A job leaves its fetch and validation within FETCH_STAGES + 3 cycles of an abort.
+  `LHJ_ASSERT(IdleAbortIgnored_A,
+              abort_request_i && !was_running_q |-> abort_ignored ##1 !abort_pending_q)
+  `LHJ_ASSERT(AbortStopsWork_A, abort_now |=> phase_q == PHASE_ABORT && status_q == STATUS_ABORTED)
+  `LHJ_ASSERT(AbortReachesEnd_A,
+              abort_request_i && was_running_q |-> ##[0:FETCH_STAGES+3] abort_ended)
+  `LHJ_ASSERT(AbortKeepsError_A, abort_hit && phase_q == PHASE_ABORT |=> $stable(status_q))
+  `LHJ_COVER(AbortInFetch_C, abort_hit && phase_q == PHASE_FETCH)
+  `LHJ_COVER(AbortMeetsError_C, abort_now && job_error)
+  `LHJ_COVER(AbortInPost_C, abort_hit && cpl_push_o && status_q == STATUS_OK)
+  `LHJ_COVER(AbortOfBadField_C,
+             abort_seen && phase_q == PHASE_VALIDATE && check_status != STATUS_OK)
 
 endmodule
