@@ -39,7 +39,7 @@ reports its end with a one-cycle done pulse.
      - the descriptor is in the job registers and every range end is known
    * - ``PHASE_VALIDATE``
      - ctrl checks every field
-     - one cycle later, to ``PHASE_CLEAR`` or, for a bad field, to ``PHASE_POST``
+     - one cycle later, to ``PHASE_CLEAR``, for a bad field to ``PHASE_POST``, or after an abort of the fetch to ``PHASE_ABORT``
    * - ``PHASE_CLEAR``
      - hist clears its counters, fill its fill state and flag bits
      - both ``clear_done`` pulses have been seen
@@ -88,8 +88,9 @@ sees the abort in the cycle of the handshake. From then on:
   and clear their valid, pending, held and non-empty bits.
 
 Each unit raises ``idle_o`` when it has nothing in flight. ctrl leaves
-``PHASE_ABORT`` when every unit is idle and posts the completion with the error
-code. A later error response of the same job does not change the code.
+``PHASE_ABORT`` when every unit has been idle for two cycles in a row and posts
+the completion with the error code, or with ``ABORTED`` for an abort from
+``CONTROL``. A later error response of the same job does not change the code.
 
 Streams
 -------
@@ -206,3 +207,35 @@ when its writes are accepted and flush reports that no write is outstanding.
 
 ``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
 the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.
+The sequencer leaves ``PHASE_IDLE`` only while ``CONTROL.ENABLE`` is set, the
+ring holds a descriptor and the completion queue has room. ``ENABLE`` is read
+from its register, so a write that clears it in the cycle of a take lets that
+take go ahead.
+
+A write of ``CONTROL.ABORT`` is decoded in the cycle of its last AW or W
+handshake, a cycle ahead of the other register writes, and registered as a
+one-cycle request. The request counts only when a job was running in the
+handshake cycle and was not posting, which the sequencer knows from a flop that
+follows the phase. Both come from flops, so the path into ``abort_o`` is a few
+gates long and no path leads from the AXI4-Lite ports into the phase logic. The
+units see the abort in the cycle after the handshake. What the request does
+depends on the phase it meets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Action
+   * - ``PHASE_FETCH``
+     - held until validation decides
+   * - ``PHASE_VALIDATE``
+     - a bad field posts its code, and a good one sends the job to ``PHASE_ABORT`` with ``ABORTED``
+   * - ``PHASE_CLEAR`` to ``PHASE_META``
+     - ``abort_o`` is raised at once and the job goes to ``PHASE_ABORT`` with ``ABORTED``, also when an error response is accepted in the same cycle, because that response came after the write
+   * - ``PHASE_ABORT``
+     - none, so an earlier error keeps its code
+   * - ``PHASE_POST``
+     - the record of a clean job is posted as ``ABORTED`` with a count of zero
+
+An abort that meets the clear or the prefix walk stops it, and the next job
+clears again from its first row.
