@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cmath>
 
+#include "job_builder.h"
 #include "job_runner.h"
 #include "lhj_regs.h"
 
@@ -12,53 +13,7 @@ namespace tb {
 
 namespace {
 
-constexpr uint64_t kInputBase = 0x1000'0000'0000ull;
-constexpr uint64_t kOutputBase = 0x2000'0000'0000ull;
-constexpr uint64_t kMetaBase = 0x3000'0000'0000ull;
-constexpr uint64_t kSlotStride = 0x1000'0000ull;
 constexpr uint64_t kAddressLimit = 1ull << 48;
-
-unsigned next_slot = 0;
-uint16_t next_tag = 1;
-
-// Place a job in a fresh slot with random offsets
-lhj::Job make_job(Harness& h, uint32_t length, unsigned code, bool key64, bool hash, unsigned bits, unsigned shift) {
-  const unsigned slot = next_slot++ % 4096;
-  lhj::Job j;
-  j.in_addr = kInputBase + slot * kSlotStride + h.rng.below(64);
-  j.out_addr = kOutputBase + slot * kSlotStride + 64 * h.rng.below(64);
-  j.meta_addr = kMetaBase + slot * kSlotStride + 64 * h.rng.below(64);
-  j.length = length;
-  j.tuple_code = code;
-  j.key64 = key64;
-  j.hash_mode = hash;
-  j.bits = bits;
-  j.shift = shift;
-  j.hash_const = h.rng.next() | 1;
-  j.tag = next_tag++;
-  return j;
-}
-
-void fill(Harness& h, const lhj::Job& j, const lhj::StimSpec& spec = lhj::StimSpec{}) {
-  lhj::fill_input(h.memory, j, h.rng.next(), spec);
-}
-
-void run_checked(Harness& h, const lhj::Job& j, const std::string& label, const RunOptions& options = RunOptions{}) {
-  JobCase c = prepare(h, j, label);
-  run_one(h, c, options);
-}
-
-// Write radix keys that land in the given partitions
-void write_partitions(Harness& h, const lhj::Job& j, const std::vector<unsigned>& parts) {
-  const unsigned size = j.tuple_bytes();
-  const uint64_t mask = ((1ull << j.bits) - 1) << j.shift;
-  for (uint32_t i = 0; i < parts.size(); ++i) {
-    const uint64_t key = (h.rng.next() & ~mask) | (uint64_t(parts[i]) << j.shift);
-    const uint64_t addr = j.in_addr + uint64_t(i) * size;
-    for (unsigned b = 0; b < size; ++b)
-      h.memory.write(addr + b, b < 8 ? uint8_t(key >> (8 * b)) : uint8_t(h.rng.next()));
-  }
-}
 
 // Count pairs of one partition in one lane group whose first tuple fills the last slot of a line
 unsigned count_crossings(const lhj::Job& j, const std::vector<unsigned>& parts) {
@@ -96,22 +51,6 @@ std::vector<unsigned> crossing_partitions(Harness& h, uint32_t length, unsigned 
     }
   }
   return parts;
-}
-
-// Read a register and compare it
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const char* name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name, hex(value).c_str(), hex(want).c_str()));
-}
-
-RunOptions busy_fabric(Harness& h) {
-  h.hbm.config = HbmConfig{};
-  h.hbm.config.backpressure = true;
-  h.hbm.config.gaps = true;
-  h.hbm.config.interleave_reads = true;
-  RunOptions options;
-  options.slowdown = 4;
-  return options;
 }
 
 // Identification and a few small jobs

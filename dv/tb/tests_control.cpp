@@ -5,6 +5,7 @@
 #include <set>
 #include <vector>
 
+#include "job_builder.h"
 #include "job_runner.h"
 #include "lhj_regs.h"
 #include "tests.h"
@@ -13,71 +14,7 @@ namespace tb {
 
 namespace {
 
-constexpr uint64_t kInputBase = 0x1000'0000'0000ull;
-constexpr uint64_t kOutputBase = 0x2000'0000'0000ull;
-constexpr uint64_t kMetaBase = 0x3000'0000'0000ull;
-constexpr uint64_t kSlotStride = 0x1000'0000ull;
 constexpr unsigned kLiteWait = 200;
-
-unsigned next_slot = 0;
-uint16_t next_tag = 1;
-
-// Place a job in a fresh slot with random offsets
-lhj::Job place_job(Harness& h, uint32_t length, unsigned code, unsigned bits, unsigned shift) {
-  const unsigned slot = next_slot++;
-  lhj::Job j;
-  j.in_addr = kInputBase + slot * kSlotStride + h.rng.below(64);
-  j.out_addr = kOutputBase + slot * kSlotStride + 64 * h.rng.below(64);
-  j.meta_addr = kMetaBase + slot * kSlotStride + 64 * h.rng.below(64);
-  j.length = length;
-  j.tuple_code = code;
-  j.key64 = true;
-  j.bits = bits;
-  j.shift = shift;
-  j.hash_const = h.rng.next() | 1;
-  j.tag = next_tag++;
-  return j;
-}
-
-void fill(Harness& h, const lhj::Job& j) { lhj::fill_input(h.memory, j, h.rng.next(), lhj::StimSpec{}); }
-
-// Write 64-bit radix keys with the partition field set by choose(i)
-template <typename Choose>
-void write_keys(Harness& h, const lhj::Job& j, Choose choose) {
-  const unsigned size = j.tuple_bytes();
-  const uint64_t mask = ((1ull << j.bits) - 1) << j.shift;
-  for (uint32_t i = 0; i < j.length; ++i) {
-    const uint64_t key = (h.rng.next() & ~mask) | (uint64_t(choose(i)) << j.shift);
-    const uint64_t addr = j.in_addr + uint64_t(i) * size;
-    for (unsigned b = 0; b < size; ++b)
-      h.memory.write(addr + b, b < 8 ? uint8_t(key >> (8 * b)) : uint8_t(h.rng.next()));
-  }
-}
-
-void run_checked(Harness& h, const lhj::Job& j, const std::string& label, const RunOptions& options = RunOptions{}) {
-  JobCase c = prepare(h, j, label);
-  run_one(h, c, options);
-}
-
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name.c_str(), hex(value).c_str(), hex(want).c_str()));
-}
-
-RunOptions busy_fabric(Harness& h) {
-  h.hbm.config = HbmConfig{};
-  h.hbm.config.backpressure = true;
-  h.hbm.config.gaps = true;
-  h.hbm.config.interleave_reads = true;
-  RunOptions options;
-  options.slowdown = 4;
-  return options;
-}
-
-void fixed_fabric(Harness& h) {
-  h.hbm.config = HbmConfig{};
-  h.hbm.config.fixed_latency = true;
-}
 
 uint64_t pass_bursts(const lhj::Job& j) {
   const uint64_t last = j.in_addr + j.in_bytes() - 1;
@@ -207,7 +144,7 @@ Traffic run_abort(Harness& h, lhj::Job j, const std::string& label, uint8_t stat
 
 // Run a clean job of the same shape with half of the partitions empty
 void run_clean_after(Harness& h, const lhj::Job& aborted, const RunOptions& options) {
-  lhj::Job next = place_job(h, 4000, aborted.tuple_code, aborted.bits, 0);
+  lhj::Job next = make_radix_job(h, 4000, aborted.tuple_code, aborted.bits, 0);
   write_keys(h, next, [&](uint32_t) { return unsigned(h.rng.below(1u << aborted.bits)) & ~1u; });
   run_checked(h, next, "clean job after the error", options);
 }
@@ -221,7 +158,7 @@ const WriteRecord& first_failed_write(const Harness& h) {
 void test_error_count_pass(Harness& h) {
   const RunOptions options = busy_fabric(h);
   for (unsigned i = 0; i < 2; ++i) {
-    lhj::Job j = place_job(h, 8000, i, 9, 0);
+    lhj::Job j = make_radix_job(h, 8000, i, 9, 0);
     fill(h, j);
     const uint64_t bursts = pass_bursts(j);
     ErrorRule rule;
@@ -239,7 +176,7 @@ void test_error_count_pass(Harness& h) {
 
 void test_error_drain_write(Harness& h) {
   fixed_fabric(h);
-  lhj::Job j = place_job(h, 30000, LHJ_TUPLE_8, 12, 0);
+  lhj::Job j = make_radix_job(h, 30000, LHJ_TUPLE_8, 12, 0);
   fill(h, j);
 
   // Find the last output writes before the metadata in a clean run
@@ -262,7 +199,7 @@ void test_error_drain_write(Harness& h) {
 
   // Repeat the job with an error on that write
   lhj::Job again = j;
-  again.tag = next_tag++;
+  again.tag = new_tag();
   ErrorRule rule;
   rule.write = true;
   rule.nth = long(target);
@@ -279,7 +216,7 @@ void test_error_drain_write(Harness& h) {
 void test_error_meta_write(Harness& h) {
   const RunOptions options = busy_fabric(h);
   for (unsigned i = 0; i < 2; ++i) {
-    lhj::Job j = place_job(h, 10000, i ? LHJ_TUPLE_16 : LHJ_TUPLE_8, i ? 5 : 12, 0);
+    lhj::Job j = make_radix_job(h, 10000, i ? LHJ_TUPLE_16 : LHJ_TUPLE_8, i ? 5 : 12, 0);
     fill(h, j);
     ErrorRule rule;
     rule.write = true;
@@ -302,7 +239,7 @@ void test_error_aw_held(Harness& h) {
       options = busy_fabric(h);
     else
       h.hbm.config = HbmConfig{};
-    lhj::Job j = place_job(h, 20000, LHJ_TUPLE_8, 12, 0);
+    lhj::Job j = make_radix_job(h, 20000, LHJ_TUPLE_8, 12, 0);
     fill(h, j);
 
     // Hold AWREADY low from the chosen output write and fail the next response
@@ -335,7 +272,7 @@ void test_error_aw_held(Harness& h) {
 void test_error_same_cycle(Harness& h) {
   h.hbm.config = HbmConfig{};
   for (unsigned i = 0; i < 2; ++i) {
-    lhj::Job j = place_job(h, 20000, i ? LHJ_TUPLE_16 : LHJ_TUPLE_8, 10, 0);
+    lhj::Job j = make_radix_job(h, 20000, i ? LHJ_TUPLE_16 : LHJ_TUPLE_8, 10, 0);
     fill(h, j);
     const uint64_t arm_at = 20 + h.rng.below(200);
     bool armed = false;
@@ -371,7 +308,7 @@ void test_abort_then_empty(Harness& h) {
     while (filling.size() < shape.used) filling.insert(unsigned(h.rng.below(partitions)));
     const std::vector<unsigned> used(filling.begin(), filling.end());
 
-    lhj::Job j = place_job(h, 30000, shape.code, shape.bits, unsigned(h.rng.below(64 - shape.bits)));
+    lhj::Job j = make_radix_job(h, 30000, shape.code, shape.bits, unsigned(h.rng.below(64 - shape.bits)));
     write_keys(h, j, [&](uint32_t) { return used[h.rng.below(used.size())]; });
     ErrorRule rule;
     rule.write = true;
@@ -389,7 +326,7 @@ void test_abort_then_empty(Harness& h) {
       for (unsigned q : {(p + 1) % partitions, (p + partitions - 1) % partitions})
         if (!filling.count(q)) neighbours.push_back(q);
     if (neighbours.empty()) throw TestFailure("test setup: no empty neighbour partitions");
-    lhj::Job next = place_job(h, 6000, shape.code, shape.bits, j.shift);
+    lhj::Job next = make_radix_job(h, 6000, shape.code, shape.bits, j.shift);
     write_keys(h, next, [&](uint32_t) { return neighbours[h.rng.below(neighbours.size())]; });
     JobCase c = prepare(h, next, "aborted partitions left empty");
     for (unsigned p : used)
@@ -480,10 +417,10 @@ void test_reset_idle(Harness& h) {
   h.hbm.config = HbmConfig{};
 
   // Leave events, enables, staging words and two completions behind
-  lhj::Job done = place_job(h, 500, LHJ_TUPLE_16, 6, 3);
+  lhj::Job done = make_radix_job(h, 500, LHJ_TUPLE_16, 6, 3);
   done.irq = true;
   fill(h, done);
-  lhj::Job rejected = place_job(h, 10, LHJ_TUPLE_8, 0, 0);
+  lhj::Job rejected = make_radix_job(h, 10, LHJ_TUPLE_8, 0, 0);
   std::vector<JobCase> jobs{prepare(h, done, "job left unread"), prepare(h, rejected, "rejected job left unread")};
   h.hbm.clear_logs();
   h.checker.read_windows = {{done.in_addr, done.in_addr + done.in_bytes()}};
@@ -519,7 +456,7 @@ void test_reset_idle(Harness& h) {
   expect_reset_values(h, 0);
   expect_no_requests(h, 300);
 
-  lhj::Job next = place_job(h, 3000, LHJ_TUPLE_32, 8, 20);
+  lhj::Job next = make_radix_job(h, 3000, LHJ_TUPLE_32, 8, 20);
   fill(h, next);
   run_checked(h, next, "job after the idle reset");
 }
@@ -529,9 +466,9 @@ enum class Phase { Count, Scatter, Meta };
 void reset_in_phase(Harness& h, Phase phase, const RunOptions& options) {
   static const char* const names[] = {"count pass", "scatter pass", "metadata writes"};
   const char* name = names[int(phase)];
-  lhj::Job j = place_job(h, 20000, LHJ_TUPLE_8, 10, 0);
+  lhj::Job j = make_radix_job(h, 20000, LHJ_TUPLE_8, 10, 0);
   fill(h, j);
-  lhj::Job waiting = place_job(h, 100, LHJ_TUPLE_8, 3, 0);
+  lhj::Job waiting = make_radix_job(h, 100, LHJ_TUPLE_8, 3, 0);
   fill(h, waiting);
   h.hbm.clear_logs();
   h.checker.read_windows = {{j.in_addr, j.in_addr + j.in_bytes()},
@@ -578,7 +515,7 @@ void reset_in_phase(Harness& h, Phase phase, const RunOptions& options) {
   h.write_reg(LHJ_REG_IRQ_ENABLE, 0);
   expect_no_requests(h, 300);
 
-  lhj::Job next = place_job(h, 3000, unsigned(h.rng.below(4)), 10, 40);
+  lhj::Job next = make_radix_job(h, 3000, unsigned(h.rng.below(4)), 10, 40);
   fill(h, next);
   run_checked(h, next, format("job after a reset in the %s", name), options);
 }
@@ -616,14 +553,14 @@ void test_cpl_full(Harness& h) {
   std::vector<JobCase> jobs;
   const unsigned total = kCompletionDepth + kRingDepth;
   for (unsigned i = 0; i < total; ++i) {
-    lhj::Job j = place_job(h, 1 + uint32_t(h.rng.below(40)), unsigned(h.rng.below(4)), 1 + unsigned(h.rng.below(6)),
+    lhj::Job j = make_radix_job(h, 1 + uint32_t(h.rng.below(40)), unsigned(h.rng.below(4)), 1 + unsigned(h.rng.below(6)),
                            0);
     j.tag = uint16_t(0x200 + i);
     fill(h, j);
     jobs.push_back(prepare(h, j, format("queue job %u", i)));
     h.checker.read_windows.push_back({j.in_addr, j.in_addr + j.in_bytes()});
   }
-  lhj::Job dropped = place_job(h, 20, LHJ_TUPLE_8, 4, 0);
+  lhj::Job dropped = make_radix_job(h, 20, LHJ_TUPLE_8, 4, 0);
   dropped.tag = 0xDEAD;
   fill(h, dropped);
 
@@ -690,13 +627,13 @@ void expect_irq(Harness& h, bool level, const std::string& what) {
 void overflow_ring(Harness& h) {
   std::vector<JobCase> jobs;
   for (unsigned i = 0; i < kCompletionDepth + kRingDepth; ++i) {
-    lhj::Job j = place_job(h, 0, LHJ_TUPLE_8, 2, 0);
+    lhj::Job j = make_radix_job(h, 0, LHJ_TUPLE_8, 2, 0);
     j.tag = uint16_t(0x400 + i);
     jobs.push_back(prepare(h, j, format("zero-length job %u", i)));
     h.submit(j);
     if (i + 1 == kCompletionDepth) wait_completions(h, kCompletionDepth, "filling the completion queue");
   }
-  lhj::Job dropped = place_job(h, 0, LHJ_TUPLE_8, 2, 0);
+  lhj::Job dropped = make_radix_job(h, 0, LHJ_TUPLE_8, 2, 0);
   h.submit(dropped);
   h.step(3);
 
@@ -718,12 +655,12 @@ void test_irq_sources(Harness& h) {
 
     // Set the event
     if (bit == 0) {
-      lhj::Job j = place_job(h, 50, LHJ_TUPLE_8, 3, 0);
+      lhj::Job j = make_radix_job(h, 50, LHJ_TUPLE_8, 3, 0);
       j.irq = true;
       fill(h, j);
       run_checked(h, j, "job asking for an interrupt");
     } else if (bit == 1) {
-      lhj::Job j = place_job(h, 50, LHJ_TUPLE_8, 0, 0);
+      lhj::Job j = make_radix_job(h, 50, LHJ_TUPLE_8, 0, 0);
       run_checked(h, j, "rejected job");
     } else {
       overflow_ring(h);
@@ -749,7 +686,7 @@ void test_irq_sources(Harness& h) {
 void test_status_busy(Harness& h) {
   h.hbm.config = HbmConfig{};
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY, 0, "STATUS when idle");
-  lhj::Job j = place_job(h, 20000, LHJ_TUPLE_8, 10, 0);
+  lhj::Job j = make_radix_job(h, 20000, LHJ_TUPLE_8, 10, 0);
   fill(h, j);
   std::vector<JobCase> batch{prepare(h, j, "job polled for STATUS")};
   h.hbm.clear_logs();
