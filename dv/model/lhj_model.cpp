@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstring>
 #include <iterator>
+#include <stdexcept>
 
 namespace lhj {
 
@@ -276,6 +277,56 @@ Expected run_model(const Job& submitted, const SparseMemory& mem, unsigned parti
 
   expected.count = length;
   return expected;
+}
+
+// Abort and engine control
+
+Expected abort_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max, AbortPoint point,
+                     uint8_t error_status, const ModelOptions& options) {
+  Expected expected = run_model(job, mem, partition_bits_max, options);
+  const bool rejected = expected.status != kStatusOk;
+  if (point == AbortPoint::Idle || point == AbortPoint::AtPost || rejected) return expected;
+
+  // End the job with ABORTED, or with the error it had already taken
+  const bool error = point == AbortPoint::WithError || point == AbortPoint::AfterError;
+  if (error && error_status != kStatusReadError && error_status != kStatusWriteError)
+    throw std::invalid_argument("abort_model: an error point needs READ_ERROR or WRITE_ERROR");
+  expected.status = error ? error_status : kStatusAborted;
+  expected.count = 0;
+  if (point == AbortPoint::Fetch) {
+    expected.bytes.clear();
+    expected.output.clear();
+    expected.meta.clear();
+    expected.meta_written.clear();
+  }
+  return expected;
+}
+
+bool Engine::submit(const Job& job) {
+  if (ring_.size() >= kRingDepth) {
+    ++dropped_;
+    return false;
+  }
+  ring_.push_back(job);
+  return true;
+}
+
+bool Engine::can_take() const {
+  return enable_ && !running_ && !ring_.empty() && completions_ < kCompletionDepth;
+}
+
+std::optional<Job> Engine::take() {
+  if (!can_take()) return std::nullopt;
+  Job job = ring_.front();
+  ring_.pop_front();
+  running_ = true;
+  return job;
+}
+
+void Engine::complete() {
+  if (!running_) throw std::logic_error("Engine::complete with no job running");
+  running_ = false;
+  ++completions_;
 }
 
 bool expected_byte(const Job& submitted, const Expected& expected, uint64_t addr, uint8_t* value) {

@@ -6,8 +6,10 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <memory>
+#include <optional>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -28,6 +30,7 @@ constexpr uint8_t kStatusBadHash = 0x06;
 constexpr uint8_t kStatusBadRange = 0x07;
 constexpr uint8_t kStatusReadError = 0x10;
 constexpr uint8_t kStatusWriteError = 0x11;
+constexpr uint8_t kStatusAborted = 0x12;
 
 enum class Build { Contiguous, Paged };
 
@@ -146,6 +149,54 @@ uint64_t key_of(const Job& job, const SparseMemory& mem, uint32_t tuple_index);
 Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max);
 Expected run_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max,
                    const ModelOptions& options);
+
+// Where a CONTROL.ABORT write lands in the life of a job
+enum class AbortPoint {
+  Idle,            // before the job is taken, or with no job at all
+  Fetch,           // the job is taken and is in its fetch or validation
+  Running,         // the job touches memory and has accepted no error response
+  WithError,       // in the cycle the job accepts its first error response
+  AfterError,      // the job is ending after an error response
+  AtPost,          // in the cycle the job posts its completion
+};
+
+// Completion of a job that meets an ABORT at the given point. error_status
+// is the code of the first error response, for WithError and AfterError.
+// An aborted job keeps the byte map of run_model as the bytes it may write,
+// in any subset and with any values, and gets a count of zero.
+Expected abort_model(const Job& job, const SparseMemory& mem, unsigned partition_bits_max, AbortPoint point,
+                     uint8_t error_status = 0, const ModelOptions& options = ModelOptions{});
+
+// Descriptor ring and engine enable, at the level of whole jobs. A submit
+// into a full ring is dropped. The engine takes the oldest descriptor while
+// ENABLE is set, no job runs and the completion queue has room.
+class Engine {
+ public:
+  static constexpr size_t kRingDepth = 64;
+  static constexpr size_t kCompletionDepth = 64;
+
+  bool submit(const Job& job);
+  void set_enable(bool enable) { enable_ = enable; }
+  bool enabled() const { return enable_; }
+  bool can_take() const;
+  std::optional<Job> take();
+  void complete();
+  void pop() {
+    if (completions_) --completions_;
+  }
+
+  size_t ring_count() const { return ring_.size(); }
+  size_t completions() const { return completions_; }
+  bool running() const { return running_; }
+  uint64_t dropped() const { return dropped_; }
+
+ private:
+  std::deque<Job> ring_;
+  bool enable_ = false;
+  bool running_ = false;
+  size_t completions_ = 0;
+  uint64_t dropped_ = 0;
+};
 
 // True when two of the input, output and metadata ranges share a byte, in
 // which case the spec leaves the output and metadata contents undefined

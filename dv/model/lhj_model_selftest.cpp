@@ -4,6 +4,7 @@
 #include <chrono>
 #include <cstdio>
 #include <functional>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -293,6 +294,100 @@ void rejected_job(Context& t) {
   job.in_addr = kTop - 39;
   expected = lhj::run_model(job, mem, 12);
   t.check(expected.status == lhj::kStatusBadRange && expected.bytes.empty(), "rejected range writes nothing");
+}
+
+// Abort and engine control
+
+void abort_outcomes(Context& t) {
+  using lhj::AbortPoint;
+  Job job = base_job();
+  job.length = 40;
+  job.bits = 3;
+  SparseMemory mem;
+  lhj::fill_input(mem, job, 7, lhj::StimSpec{});
+  const Expected clean = lhj::run_model(job, mem, 12);
+
+  const Expected idle = lhj::abort_model(job, mem, 12, AbortPoint::Idle);
+  t.check(idle.status == lhj::kStatusOk && idle.count == 40, "abort while idle leaves the job OK");
+  t.check(idle.bytes == clean.bytes, "abort while idle keeps the byte map");
+  const Expected post = lhj::abort_model(job, mem, 12, AbortPoint::AtPost);
+  t.check(post.status == lhj::kStatusOk && post.count == 40, "abort at the post keeps OK");
+
+  const Expected fetch = lhj::abort_model(job, mem, 12, AbortPoint::Fetch);
+  t.check(fetch.status == lhj::kStatusAborted && fetch.count == 0, "abort in fetch gives ABORTED");
+  t.check(fetch.bytes.empty(), "abort in fetch writes nothing");
+  const Expected running = lhj::abort_model(job, mem, 12, AbortPoint::Running);
+  t.check(running.status == 0x12 && running.count == 0, "abort while running gives ABORTED 0x12");
+  t.check(running.bytes == clean.bytes, "abort while running may write only the job's bytes");
+
+  const Expected with_error = lhj::abort_model(job, mem, 12, AbortPoint::WithError, lhj::kStatusReadError);
+  t.check(with_error.status == lhj::kStatusReadError && with_error.count == 0, "abort with a read error");
+  const Expected after_error = lhj::abort_model(job, mem, 12, AbortPoint::AfterError, lhj::kStatusWriteError);
+  t.check(after_error.status == lhj::kStatusWriteError && after_error.count == 0, "abort after a write error");
+  bool threw = false;
+  try {
+    lhj::abort_model(job, mem, 12, AbortPoint::AfterError, lhj::kStatusAborted);
+  } catch (const std::invalid_argument&) {
+    threw = true;
+  }
+  t.check(threw, "an error point without an error code is refused");
+
+  // Keep the validation code ahead of the abort
+  job.bits = 0;
+  for (AbortPoint point : {AbortPoint::Idle, AbortPoint::Fetch, AbortPoint::Running}) {
+    const Expected rejected = lhj::abort_model(job, mem, 12, point);
+    t.check(rejected.status == lhj::kStatusBadBits && rejected.count == 0 && rejected.bytes.empty(),
+            "rejected job keeps BAD_BITS under abort");
+  }
+  job = base_job();
+  job.tuple_code = 1;
+  job.page_code = 6;
+  lhj::ModelOptions paged;
+  paged.build = lhj::Build::Paged;
+  t.check(lhj::abort_model(job, mem, 12, AbortPoint::Fetch, 0, paged).status == lhj::kStatusBadPage,
+          "paged job keeps BAD_PAGE under abort");
+  job.page_code = 0;
+  t.check(lhj::abort_model(job, mem, 12, AbortPoint::Fetch, 0, paged).status == lhj::kStatusAborted,
+          "paged job aborted in fetch");
+}
+
+void engine_control(Context& t) {
+  lhj::Engine engine;
+  Job job = base_job();
+  for (uint16_t tag = 1; tag <= 3; ++tag) {
+    job.tag = tag;
+    t.check(engine.submit(job), "submit accepted");
+  }
+  t.check(!engine.enabled() && engine.ring_count() == 3, "three waiting with ENABLE clear");
+  t.check(!engine.take(), "nothing taken with ENABLE clear");
+  engine.set_enable(true);
+  auto first = engine.take();
+  t.check(first && first->tag == 1 && engine.ring_count() == 2, "first taken once enabled");
+  t.check(!engine.take(), "nothing taken while a job runs");
+  engine.set_enable(false);
+  engine.complete();
+  t.check(!engine.running() && engine.completions() == 1, "running job completes after ENABLE clears");
+  t.check(!engine.take(), "next job waits for ENABLE");
+  engine.set_enable(true);
+  auto second = engine.take();
+  t.check(second && second->tag == 2, "jobs taken in submission order");
+  engine.complete();
+
+  // Fill the ring and the completion queue
+  lhj::Engine full;
+  full.set_enable(true);
+  for (size_t i = 0; i < lhj::Engine::kCompletionDepth; ++i) {
+    full.submit(job);
+    full.take();
+    full.complete();
+  }
+  full.submit(job);
+  t.check(!full.take(), "no take with the completion queue full");
+  full.pop();
+  t.check(bool(full.take()), "take after a pop");
+  for (size_t i = 0; i < lhj::Engine::kRingDepth; ++i) full.submit(job);
+  t.check(!full.submit(job) && full.dropped() == 1 && full.ring_count() == lhj::Engine::kRingDepth,
+          "submit into a full ring dropped");
 }
 
 // Metadata and empty jobs
@@ -876,6 +971,8 @@ int main() {
       {"validation order", validation_order},
       {"range edges", range_edges},
       {"rejected job", rejected_job},
+      {"abort outcomes", abort_outcomes},
+      {"engine control", engine_control},
       {"metadata strobes", metadata_strobes},
       {"zero length", zero_length},
       {"expected byte lookup", expected_lookup},
