@@ -87,6 +87,20 @@ void test_regs(Harness& h) {
   expect_reg(h, LHJ_REG_DESC(0), ~0u, 0, "DESC0 after reset");
   expect_reg(h, LHJ_REG_DESC(15), ~0u, 0, "DESC15 after reset");
   expect_reg(h, LHJ_REG_IRQ_ENABLE, 0x7, 0, "IRQ_ENABLE after reset");
+  expect_reg(h, LHJ_REG_CONTROL, ~0u, 0, "CONTROL after reset");
+
+  // Set ENABLE with ABORT, which reads zero, then check the strobes
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT);
+  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL after ENABLE and ABORT");
+  h.write_reg(LHJ_REG_CONTROL, 0, 0x0);
+  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL after a write without strobes");
+  h.write_reg(LHJ_REG_CONTROL, 0);
+  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, 0, "CONTROL after clearing ENABLE");
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL with ENABLE set");
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY, 0, "STATUS after ABORT on the idle block");
+  expect_reg(h, LHJ_REG_CPL_COUNT, 0x7F, 0, "CPL_COUNT after ABORT on the idle block");
+  expect_reg(h, LHJ_REG_EVENTS, 0x7, 0, "EVENTS after ABORT on the idle block");
 
   // Check byte strobes
   h.write_reg(LHJ_REG_DESC(3), 0x12345678);
@@ -106,7 +120,7 @@ void test_regs(Harness& h) {
   h.write_reg(LHJ_REG_CPL_COUNT, 0x55);
   expect_reg(h, LHJ_REG_ID, ~0u, LHJ_ID_VALUE, "ID after a write");
   expect_reg(h, LHJ_REG_CPL_COUNT, 0x7F, 0, "CPL_COUNT after a write");
-  for (uint32_t addr : {0x00Cu, 0x01Cu, 0x028u, 0x030u, 0x084u, 0x09Cu, 0x0A0u, 0x400u, 0xFFCu}) {
+  for (uint32_t addr : {0x01Cu, 0x028u, 0x030u, 0x084u, 0x09Cu, 0x0A0u, 0x400u, 0xFFCu}) {
     h.write_reg(addr, 0xFFFFFFFF);
     expect_reg(h, addr, ~0u, 0, "unassigned offset");
   }

@@ -393,6 +393,7 @@ void expect_reset_values(Harness& h, uint32_t irq_enable) {
   if ((info & LHJ_BUILD_INFO_PAGED) || LHJ_BUILD_INFO_BITS_MAX(info) != kPartitionBitsMax ||
       LHJ_BUILD_INFO_RING_DEPTH(info) != kRingDepth || LHJ_BUILD_INFO_CPL_DEPTH(info) != kCompletionDepth)
     h.fail(format("BUILD_INFO reads %s after reset", hex(info).c_str()));
+  expect_reg(h, LHJ_REG_CONTROL, ~0u, 0, "CONTROL after reset");
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY, 0, "STATUS after reset");
   expect_reg(h, LHJ_REG_EVENTS, 0x7, 0, "EVENTS after reset");
   expect_reg(h, LHJ_REG_IRQ_ENABLE, ~0u, irq_enable, "IRQ_ENABLE after reset");
