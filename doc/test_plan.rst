@@ -210,6 +210,71 @@ first cycle and must complete once the block leaves reset.
      - ``STATUS`` busy polled during a job, set in every poll between the first read and the last write response, and clear when idle
      - registers
 
+The engine control tests write ``CONTROL`` and run on both builds. A test
+whose name starts with ``paged_`` runs the same steps on the paged build, where
+it feeds the free-page ring and checks jobs with ``lhj::check_paged``. The
+harness sets ``ENABLE`` before the first submit after each reset unless a test
+clears ``Harness::auto_enable``, so the other tests run unchanged.
+
+An abort test runs job A with the completion interrupt enabled and takes the
+rise of ``irq_o`` as its completion. It presents the ``ABORT`` write (``ENABLE``
+and ``ABORT`` both set) with AW and W together at a cycle found from the ports
+alone, and records the handshake. Every aborted job must meet these checks:
+
+* The record carries ``ABORTED`` (or the code that the table "Where requests
+  meet" gives) with a count of zero, and ``EVENTS`` bits 0 and 1 are set.
+* No ARVALID or AWVALID of the job is newly asserted after the cycle of the
+  write handshake, and no read or write of the job is open when ``irq_o``
+  rises.
+* ``irq_o`` rises at most 18 cycles after the later of the abort (the write
+  handshake or the first error response, whichever came first) and the last R
+  or B handshake. That is the bound of 16 cycles for the post, plus one cycle
+  for ``EVENTS`` and one for the registered ``irq_o``.
+* Every byte written lies in the job's output range or metadata entries, at
+  most once (contiguous), or in the pages it took and its directory (paged).
+  The pages taken are the pushed pages less ``PAGE_COUNT``.
+
+The next job must then match the model byte for byte and pass the four
+invariants (contiguous) or ``lhj::check_paged`` (paged).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``abort_phases``
+     - contiguous build, fixed 120-cycle fabric, 20,000 8-byte tuples at 4,096 partitions, with a second job submitted behind each aborted one. The abort is placed in the count pass (a random share of the input beats received), in the prefix (the cycle after the last beat of the first pass, before any AR of the second), in the scatter pass (beats of the second pass received and an output AW seen), in the drain (every beat received, one to eight output AWs after it, no metadata AW), in the settle (0, 1, 2, 3, 6 and 12 cycles after the last output AW of a 4,000-tuple job, whose count comes from a clean reference run) and in the metadata writes (after one to 64 metadata AWs). Each phase is confirmed from the counts at the handshake, so a trial that misses its phase fails. An abort in the count pass or the prefix must leave no write at all, and one in the scatter pass or the drain no metadata write.
+     - engine control
+   * - ``paged_abort_phases``
+     - paged build. 20,000 8-byte tuples at 128 partitions on 4 KB pages, aborted in the pass, in the drain and in the directory writes. A job given four pages waits on the empty ring, and one behind an 8 KB page waits with ``STATUS`` bit 1 and ``EVENTS`` bit 5 set, each found as 400 cycles without an AW while ``STATUS`` is busy. After the abort ``STATUS`` reads zero, a cleared ``EVENTS`` bit 5 stays clear, a page pushed after the abort gets no write, and the 8 KB page is still at the head.
+     - engine control, paged build
+   * - ``abort_fetch``, ``paged_abort_fetch``
+     - a reference job gives the first ARVALID after the ``SUBMIT`` handshake. ``ABORT`` is then handed over at every offset from the ``SUBMIT`` handshake to two cycles past that read, one job per offset. An abort before the take leaves the job ``OK``, and every later one gives ``ABORTED``, so the outcome may change once. An abort before the reference's first read must give ``ABORTED`` without any memory request, and at least one offset must do so. A job aborted without memory requests takes no page.
+     - engine control
+   * - ``abort_invalid``, ``paged_abort_invalid``
+     - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, with ``ABORT`` at offsets 0 to 12 from the ``SUBMIT`` handshake. Every one must complete with its validation code and make no memory request.
+     - engine control
+   * - ``abort_idle``, ``paged_abort_idle``
+     - ``ABORT`` with no job, and again right after a completion, leaves ``STATUS``, ``CPL_COUNT`` and ``EVENTS`` at zero and makes no request, and a clean job follows. With ``ENABLE`` clear, ``ABORT`` leaves two waiting descriptors in the ring, and they complete ``OK`` in order once ``ENABLE`` is set.
+     - engine control
+   * - ``abort_meet_error``, ``paged_abort_meet_error``
+     - a timed SLVERR on an R beat in the first quarter of the input, with ``ABORT`` planned 3 cycles before it to 3 after, and four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later ``READ_ERROR``. At least two trials must meet the error in one cycle.
+     - engine control
+   * - ``abort_after_error``, ``paged_abort_after_error``
+     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each. Every job must complete with ``READ_ERROR``.
+     - engine control
+   * - ``abort_meet_post``, ``paged_abort_meet_post``
+     - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the post as the last offset that leaves the record. ``ABORT`` is then handed over from 4 cycles before the post to 3 after, and four more times in its cycle. An abort before the post gives ``ABORTED``, and one in its cycle or later leaves the job ``OK``.
+     - engine control
+   * - ``enable_hold``, ``paged_enable_hold``
+     - ``CONTROL`` reads zero after reset. Four jobs and a rejected one, submitted with ``ENABLE`` clear, wait for 2,000 cycles with ``RING_COUNT`` at 5, ``STATUS`` and ``CPL_COUNT`` at zero and no memory request. One write of ``ENABLE`` with ``ABORT`` starts them, ``CONTROL`` then reads 1, and the jobs complete in submission order. Three more jobs are held the same way after ``ENABLE`` is cleared.
+     - engine control
+   * - ``enable_clear``, ``paged_enable_clear``
+     - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set.
+     - engine control
+
 The remaining tests of the list cover the functional corners.
 
 .. list-table::
@@ -220,7 +285,7 @@ The remaining tests of the list cover the functional corners.
      - Contents
      - Covers
    * - ``smoke``, ``regs``, ``irq``
-     - identification, register access rules, events and the interrupt
+     - identification, register access rules, ``CONTROL`` at its reset value and reading zero in bit 1, events and the interrupt
      - registers
    * - ``zipf``
      - Zipf 1.0 keys hashed into 1,024 partitions and a single-key job, rate printed
