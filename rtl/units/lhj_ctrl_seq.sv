@@ -141,7 +141,7 @@ module lhj_ctrl_seq
   logic                        abort_now;
   logic                        abort_pending_q;
   logic                        abort_seen;
-  status_e                     post_status;
+  logic                        meta_ending;
 
   // Unpack a descriptor into the job configuration
   function automatic job_cfg_t desc_to_cfg(logic [DESC_WORDS-1:0][AXIL_DATA_W-1:0] words);
@@ -306,14 +306,17 @@ module lhj_ctrl_seq
     end
   end
 
-  assign abort_done = units_idle_i && (idle_run_q == IDLE_RUN_W'(ABORT_IDLE_CYCLES - 1));
+  assign abort_done  = units_idle_i && (idle_run_q == IDLE_RUN_W'(ABORT_IDLE_CYCLES - 1));
 
   // Accept an abort only for a job that ran in the cycle of the write
   // The request is a cycle old, so a job that posted in the write's cycle is
-  // gone and one taken in it had not started.
-  assign abort_hit  = abort_request_i && abortable_q;
-  assign abort_now  = abort_hit && work_phase;
-  assign abort_seen = abort_hit || abort_pending_q;
+  // gone and one taken in it had not started. A job whose metadata ends in the
+  // cycle of the request posts as usual, so that ABORT and CPL_POP written in
+  // the same cycle meet the same post.
+  assign meta_ending = (phase_q == PHASE_META) && meta_done_i;
+  assign abort_hit   = abort_request_i && abortable_q;
+  assign abort_now   = abort_hit && work_phase && !meta_ending;
+  assign abort_seen  = abort_hit || abort_pending_q;
 
   // Hold an abort of the fetch until validation decides
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,15 +425,13 @@ module lhj_ctrl_seq
   assign cfg_o = cfg_q;
 
   // Post the completion record
-  // An abort that arrives in the post of a clean job turns its record to ABORTED.
   assign cpl_push_o = (phase_q == PHASE_POST);
-  assign post_status = (abort_hit && status_q == STATUS_OK) ? STATUS_ABORTED : status_q;
 
   always_comb begin
     cpl_o = '0;
     cpl_o.tag = cfg_q.tag;
-    cpl_o.status = post_status;
-    cpl_o.count = (post_status == STATUS_OK) ? cfg_q.length : '0;
+    cpl_o.status = status_q;
+    cpl_o.count = (status_q == STATUS_OK) ? cfg_q.length : '0;
   end
 
   // Phases
@@ -477,8 +478,8 @@ module lhj_ctrl_seq
     end
   end
 
-  assign abort_ignored = !abort_o && (phase_d != PHASE_ABORT) && (post_status == status_q);
-  assign abort_ended   = (phase_q == PHASE_ABORT) || (cpl_push_o && post_status != STATUS_OK);
+  assign abort_ignored = !abort_o && (phase_d != PHASE_ABORT) && (status_d == status_q);
+  assign abort_ended   = (phase_q == PHASE_ABORT) || cpl_push_o;
 `endif
 
   `LHJ_ASSERT(OneJobAtATime_A, ring_grant_i |-> !job_open_q && !cpl_push_o)
@@ -492,9 +493,12 @@ module lhj_ctrl_seq
   `LHJ_ASSERT(AbortReachesEnd_A,
               abort_request_i && was_running_q |-> ##[0:FETCH_STAGES+3] abort_ended)
   `LHJ_ASSERT(AbortKeepsError_A, abort_hit && phase_q == PHASE_ABORT |=> $stable(status_q))
+  `LHJ_ASSERT(NoCleanJobAfterFetchAbort_A,
+              abort_seen && phase_q == PHASE_VALIDATE |=> status_q != STATUS_OK)
   `LHJ_COVER(AbortInFetch_C, abort_hit && phase_q == PHASE_FETCH)
   `LHJ_COVER(AbortMeetsError_C, abort_now && job_error)
-  `LHJ_COVER(AbortInPost_C, abort_hit && cpl_push_o && status_q == STATUS_OK)
+  `LHJ_COVER(AbortMeetsMetaDone_C, abort_hit && meta_ending)
+  `LHJ_COVER(AbortInPost_C, abort_hit && cpl_push_o)
   `LHJ_COVER(AbortOfBadField_C,
              abort_seen && phase_q == PHASE_VALIDATE && check_status != STATUS_OK)
 
