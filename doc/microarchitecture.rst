@@ -232,10 +232,15 @@ depends on the phase it meets:
      - a bad field posts its code, and a good one sends the job to ``PHASE_ABORT`` with ``ABORTED``
    * - ``PHASE_CLEAR`` to ``PHASE_META``
      - ``abort_o`` is raised at once and the job goes to ``PHASE_ABORT`` with ``ABORTED``, also when an error response is accepted in the same cycle, because that response came after the write
+   * - ``PHASE_META`` with the done pulse of meta
+     - none, and the job posts ``OK`` in the next cycle
    * - ``PHASE_ABORT``
      - none, so an earlier error keeps its code
    * - ``PHASE_POST``
-     - the record of a clean job is posted as ``ABORTED`` with a count of zero
+     - none
 
-An abort that meets the clear or the prefix walk stops it, and the next job
-clears again from its first row.
+A ``CPL_POP`` acts two cycles after its handshake, so an ``ABORT`` and a
+``CPL_POP`` written in the same cycle meet the same post only if the abort
+spares a job whose metadata ends as the request arrives. An abort that meets
+the clear or the prefix walk stops it, and the next job clears again from its
+first row.
