@@ -266,7 +266,7 @@ module lhj_top
   );
 
   // Steer partitioned beats to the counters or to fill
-  assign to_hist = (phase == PHASE_HIST);
+  assign to_hist = (BUILD == BUILD_CONTIGUOUS) && (phase == PHASE_HIST);
   assign part_ready = to_hist ? hist_part_ready : fill_part_ready;
 
   lhj_hist #(
