@@ -119,6 +119,10 @@ module lhj_top
   logic hist_part_ready;
   logic fill_part_ready;
   logic to_hist;
+  logic spread_valid;
+  part_beat_t spread_beat;
+  logic fill_part_valid;
+  part_beat_t fill_part;
   logic slot_init_valid;
   logic slot_init_ready;
   slot_init_t slot_init;
@@ -265,9 +269,11 @@ module lhj_top
       .part_o      (part_beat)
   );
 
-  // Steer partitioned beats to the counters or to fill
-  assign to_hist = (BUILD == BUILD_CONTIGUOUS) && (phase == PHASE_HIST);
+  // Steer partitioned beats to the counters or to fill, through hist in the paged build
+  assign to_hist = (BUILD == BUILD_PAGED) || (phase == PHASE_HIST);
   assign part_ready = to_hist ? hist_part_ready : fill_part_ready;
+  assign fill_part_valid = (BUILD == BUILD_PAGED) ? spread_valid : (part_valid && !to_hist);
+  assign fill_part = (BUILD == BUILD_PAGED) ? spread_beat : part_beat;
 
   lhj_hist #(
       .BUILD             (BUILD),
@@ -286,6 +292,9 @@ module lhj_top
       .part_valid_i     (part_valid && to_hist),
       .part_ready_o     (hist_part_ready),
       .part_i           (part_beat),
+      .spread_valid_o   (spread_valid),
+      .spread_ready_i   (fill_part_ready),
+      .spread_o         (spread_beat),
       .slot_init_valid_o(slot_init_valid),
       .slot_init_ready_i(slot_init_ready),
       .slot_init_o      (slot_init),
@@ -333,9 +342,9 @@ module lhj_top
       .scatter_done_o   (fill_scatter_done),
       .drain_done_o     (fill_drain_done),
       .idle_o           (fill_idle),
-      .part_valid_i     (part_valid && !to_hist),
+      .part_valid_i     (fill_part_valid),
       .part_ready_o     (fill_part_ready),
-      .part_i           (part_beat),
+      .part_i           (fill_part),
       .slot_init_valid_i(slot_init_valid),
       .slot_init_ready_o(slot_init_ready),
       .slot_init_i      (slot_init),
