@@ -107,7 +107,8 @@ tuples. ``last`` marks the final beat of the pass.
 Partitioned beats (``part_beat_t``, hash to hist or fill). The beat four cycles
 later with a partition per lane. A lane that does not start a tuple carries the
 partition of the tuple it belongs to. The top level sends the stream to hist in
-``PHASE_HIST`` and to fill otherwise.
+``PHASE_HIST`` and to fill otherwise. In the paged build it reaches fill through
+hist, which renumbers the partitions.
 
 First slots (``slot_init_t``, hist to fill). One per partition, in partition
 order, in ``PHASE_PREFIX``. The slot is ``(start * tuple_size / 8) % 8`` where
@@ -176,7 +177,18 @@ configuration is loaded.
 (partition p in bank ``p % 8``, row ``p / 8``). It counts tuple starts in
 ``PHASE_HIST``, builds the exclusive prefix sum in place in ``PHASE_PREFIX``,
 one partition per cycle, and serves line addresses and end offsets from the same
-table afterwards.
+table afterwards. The counters, the prefix and the cursors are built only in the
+contiguous build.
+
+In the paged build ``lhj_hist`` holds the free-page ring and the page state of
+every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The
+tuple counts of the directory are kept in the page state. The partitioned beats
+of the scatter pass reach fill through a two-entry queue in ``lhj_hist``, which
+renumbers partition p as ``{p[11:3], p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]}``. Fill,
+flush and the page state work on the new numbers. The same fold turns a closed
+page and a directory read back into the job's partition, because applying it
+twice gives p again. Page headers and the directory are written by
+``lhj_meta_page``, which takes the place of ``lhj_meta``.
 
 ``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
 of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank ``p % 8`` and owns
@@ -206,3 +218,49 @@ when its writes are accepted and flush reports that no write is outstanding.
 
 ``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
 the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.
+
+Skewed keys
+-----------
+
+Each fill bank places one entry per cycle, and each line read takes a cycle
+from the entries, so the busiest bank bounds the rate of a pass. With 8-byte
+tuples a bank that receives a share s of the tuples limits the pass to about
+1 / (1.125 s) tuples per cycle.
+
+Multiply-shift hashing sends small keys to partitions in steps of the constant's
+bits above the shift. When that step is a multiple of 8, every hot key of a Zipf
+distribution falls in one bank under ``p % 8``. The job of ``paged_zipf`` seed 1
+has such a constant (0x71bb54d8d101b5b9, a step of 272 at shift 20 and 10 bits).
+Before the fold, bank 0 received 44% of its tuples and was busy in 99.5% of the
+cycles of the scatter pass (26,459 entries and 3,574 line reads in 30,177
+cycles). In the same run hist accepted every line-address request in the cycle
+it arrived, and fill waited on flush in 57 cycles. The fold of the paged build
+spreads such steps over the banks. The contiguous build keeps ``p % 8``, because
+its drain order and held heads follow the partition order.
+
+.. list-table:: ``paged_zipf`` rate in tuples per cycle
+   :header-rows: 1
+
+   * - Seed
+     - ``p % 8``
+     - Fold
+   * - 1
+     - 2.081
+     - 3.620
+   * - 2
+     - 3.553
+     - 3.014
+   * - 3
+     - 3.616
+     - 3.644
+   * - 4
+     - 3.686
+     - 3.620
+
+Seed 2 slows because its hot partitions now share a bank more than before (about
+30% of the tuples against 23%). For 20,000 random constants with the keys and
+weights of ``paged_zipf``, the busiest bank takes more than 44% of the weight
+for 1.9% of the constants under ``p % 8`` and for 0.08% under the fold. These
+shares were computed from the hash alone, not simulated. Three constants whose
+busiest bank took 50% to 55% under ``p % 8`` were simulated, and they ran at
+1.67 to 1.77 tuples per cycle before the fold and 2.78 to 3.47 after it.
