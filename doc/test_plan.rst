@@ -87,6 +87,14 @@ misses the target.
      - Cycles that the block adds to each write credit loop, defined below
      - 6,000 uniform 64-byte tuples, 4,096 partitions, fixed 400-cycle memory
      - at most 6 cycles
+   * - ``paged_zipf``
+     - Paged rate, the job length divided by the cycles from the first AR handshake to the last W handshake of a data write, with header and directory writes left out
+     - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20, on 16 KB pages
+     - at least 2.0 tuples per cycle
+   * - ``paged_zipf_bank``
+     - Paged rate with the window of ``paged_zipf``
+     - the job of ``paged_zipf`` with the hash constants 0x715584689c7fb499 and 0xfdd649f24780a6b1, which put 50% and 55% of the key weight in one fill bank if the bank is ``p % 8``
+     - at least 2.0 tuples per cycle for each
 
 The credit overhead is measured where writes wait for credits. The 400-cycle
 memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input

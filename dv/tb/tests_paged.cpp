@@ -736,14 +736,15 @@ void test_paged_mixed(Harness& h) {
   }
 }
 
-// Zipf 1.0 into 1024 partitions on the single pass
-void test_paged_zipf(Harness& h) {
+// Zipf 1.0 into 1024 partitions on the single pass, with the drawn hash constant unless one is given
+void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_const) {
   reset_state(h);
   h.hbm.config = HbmConfig{};
   h.hbm.config.fixed_latency = true;
   h.lite_random = false;
   lhj::Job j = make_paged_job(h, 64 * 1024, LHJ_TUPLE_8, true, true, 10, 20, LHJ_PAGE_16K);
   j.in_addr &= ~uint64_t(63);
+  if (hash_const) j.hash_const = *hash_const;
   lhj::StimSpec spec;
   spec.dist = lhj::KeyDist::Zipf;
   spec.zipf_s = 1.0;
@@ -751,7 +752,7 @@ void test_paged_zipf(Harness& h) {
   fill(h, j, spec);
 
   // Fill the ring before the job and keep it filled
-  std::vector<PagedCase> batch{prepare_paged(h, j, "zipf 1.0 into 1024 paged")};
+  std::vector<PagedCase> batch{prepare_paged(h, j, label)};
   Feed feed;
   feed.poll_interval = 4;
   for (const auto& page : new_pages(h, j.page_code, batch[0].expected.pages_needed)) feed.supply.push_back(page);
@@ -781,6 +782,17 @@ void test_paged_zipf(Harness& h) {
                   (unsigned long long)feed.empty_polls));
   if (rate < kZipfRateTarget)
     h.fail(format("paged rate %.3f tuples per cycle is below the target of %.1f", rate, kZipfRateTarget));
+}
+
+void test_paged_zipf(Harness& h) { run_paged_zipf(h, "zipf 1.0 into 1024 paged", nullptr); }
+
+// Constants whose hot keys all fall in one fill bank when the bank is the partition's low three bits
+void test_paged_zipf_bank(Harness& h) {
+  for (const uint64_t hash_const : {0x715584689c7fb499ull, 0xfdd649f24780a6b1ull}) {
+    progress(format("hash constant 0x%016llx", (unsigned long long)hash_const));
+    run_paged_zipf(h, format("zipf 1.0 into 1024 paged, constant 0x%016llx", (unsigned long long)hash_const),
+                   &hash_const);
+  }
 }
 
 // Corner cases
@@ -1230,6 +1242,8 @@ static RegisterTests paged_registration{
     {"paged_recycle", "paged build: back-to-back jobs on recycled pages", test_paged_recycle},
     {"paged_mixed", "paged build: random jobs", test_paged_mixed},
     {"paged_zipf", "paged build: Zipf 1.0 into 1024 partitions at 2.0 tuples per cycle", test_paged_zipf},
+    {"paged_zipf_bank", "paged build: Zipf 1.0 at 2.0 tuples per cycle with constants that load one fill bank",
+     test_paged_zipf_bank},
     {"paged_short_job", "paged build: jobs shorter than one lane group off a 32-byte boundary", test_paged_short_job},
     {"paged_empty_parts", "paged build: empty partitions beside full ones", test_paged_empty_parts},
     {"paged_one_bit", "paged build: a single partition bit", test_paged_one_bit},
