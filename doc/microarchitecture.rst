@@ -236,7 +236,10 @@ cycles of the scatter pass (26,459 entries and 3,574 line reads in 30,177
 cycles). In the same run hist accepted every line-address request in the cycle
 it arrived, and fill waited on flush in 57 cycles. The fold of the paged build
 spreads such steps over the banks. The contiguous build keeps ``p % 8``, because
-its drain order and held heads follow the partition order.
+its drain order and held heads follow the partition order, so a hash-mode job
+with such a constant is still limited there. The job of ``uc2_zipf`` seed 1,
+hashed at shift 20 with the constant 0x715584689c7fb499, ran at 1.795 tuples per
+cycle in the contiguous build.
 
 .. list-table:: ``paged_zipf`` rate in tuples per cycle
    :header-rows: 1
