@@ -231,7 +231,7 @@ Multiply-shift hashing sends small keys to partitions in steps of the constant's
 bits above the shift. When that step is a multiple of 8, every hot key of a Zipf
 distribution falls in one bank under ``p % 8``. The job of ``paged_zipf`` seed 1
 has such a constant (0x71bb54d8d101b5b9, a step of 272 at shift 20 and 10 bits).
-Before the fold, bank 0 received 44% of its tuples and was busy in 99.5% of the
+Before the fold, bank 0 received 44% of the job's tuples and was busy in 99.5% of the
 cycles of the scatter pass (26,459 entries and 3,574 line reads in 30,177
 cycles). In the same run hist accepted every line-address request in the cycle
 it arrived, and fill waited on flush in 57 cycles. The fold of the paged build
@@ -239,7 +239,7 @@ spreads such steps over the banks. The contiguous build keeps ``p % 8``, because
 its drain order and held heads follow the partition order, so a hash-mode job
 with such a constant is still limited there. The job of ``uc2_zipf`` seed 1,
 hashed at shift 20 with the constant 0x715584689c7fb499, ran at 1.795 tuples per
-cycle in the contiguous build.
+cycle in the contiguous build. That run is not in the test lists.
 
 .. list-table:: ``paged_zipf`` rate in tuples per cycle
    :header-rows: 1
