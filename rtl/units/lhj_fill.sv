@@ -153,16 +153,15 @@ module lhj_fill
   // Register each first slot before its state write
   assign slot_init_ready_o = 1'b1;
 
+  // Reset the first slot too, because the paged build never loads it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_valid_q <= 1'b0;
+      init_q <= '0;
     end else begin
       init_valid_q <= slot_init_valid_i && !drop && (phase_i == PHASE_PREFIX);
+      if (slot_init_valid_i) init_q <= slot_init_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (slot_init_valid_i) init_q <= slot_init_i;
   end
 
   always_comb begin
