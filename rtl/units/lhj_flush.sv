@@ -4,7 +4,9 @@
 
 module lhj_flush
   import lhj_pkg::*;
-(
+#(
+    parameter int unsigned STAGE_DEPTH = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -57,7 +59,6 @@ module lhj_flush
     output logic               m_axi_bready_o
 );
 
-  localparam int unsigned STAGE_DEPTH = 8;
   localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_PTR_W = STAGE_W + 1;
   localparam int unsigned LINE_ADDR_W = ADDR_W - LINE_ADDR_LSB;
