@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import csv
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -12,7 +14,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# Proofs as (name, sby file, task)
+# Proofs as (name, sby file, task), and mutant equivalences as (name, eqy file, mutant id)
 PROOFS = [
     ("fifo_depth2", "formal/lhj_fifo.sby", "depth2"),
     ("fifo_depth3", "formal/lhj_fifo.sby", "depth3"),
@@ -24,18 +26,63 @@ PROOFS = [
     ("rd_counts", "formal/lhj_rd.sby", "counts"),
     ("rd_rotate", "formal/lhj_rd_rotate.sby", None),
     ("hash", "formal/lhj_hash.sby", None),
-    ("flush_credits", "formal/lhj_flush.sby", None),
+    ("flush_credits", "formal/lhj_flush.sby", "credits"),
+    ("flush_order", "formal/lhj_flush.sby", "order"),
+    ("hist_bank_rows2", "formal/lhj_hist_bank.sby", "rows2"),
+    ("hist_bank_rows4", "formal/lhj_hist_bank.sby", "rows4"),
 ]
+MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
+
+
+# Lay out the original RTL as gold and a mutated copy as gate
+# The line is found by its text, as the mutant runner does, because later
+# edits may have moved it.
+def prepare_mutant(mutant_id, source_dir):
+    with open(MUTANT_TABLE, newline="", encoding="utf-8") as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["id"] == mutant_id]
+    if not rows:
+        return f"mutant {mutant_id} is not in the table"
+    row = rows[0]
+    if os.path.exists(source_dir):
+        shutil.rmtree(source_dir)
+    os.makedirs(source_dir)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(source_dir, "gold"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(source_dir, "gate"))
+    shutil.copytree(os.path.join(ROOT, "formal"), os.path.join(source_dir, "formal"))
+    target = os.path.join(source_dir, "gate", os.path.relpath(row["file"], "rtl"))
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return f"mutant {mutant_id}: line not found in {row['file']}"
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return ""
+
+
+def proof_command(proof, build_dir):
+    name, config, task = proof
+    work_dir = os.path.join(build_dir, name)
+    if config.endswith(".eqy"):
+        source_dir = os.path.join(build_dir, name + "_src")
+        error = prepare_mutant(task, source_dir)
+        return ["eqy", "-f", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
+    command = ["sby", "-f", "-d", work_dir, config]
+    if task:
+        command.append(task)
+    return command, ROOT, ""
 
 
 def run_proof(proof, build_dir, timeout):
-    name, sby_file, task = proof
-    work_dir = os.path.join(build_dir, name)
-    command = ["sby", "-f", "-d", work_dir, sby_file]
-    if task:
-        command.append(task)
+    name = proof[0]
     start = time.monotonic()
-    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+    command, work_cwd, error = proof_command(proof, build_dir)
+    if error:
+        return name, False, time.monotonic() - start, error
+    process = subprocess.Popen(command, cwd=work_cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, start_new_session=True)
     try:
         output, _ = process.communicate(timeout=timeout)

@@ -1,0 +1,200 @@
+// Counter bank properties
+
+`include "lhj_assert.svh"
+
+module lhj_hist_bank_props
+  import lhj_pkg::*;
+#(
+    parameter int unsigned ROWS = 512,
+    parameter int unsigned AMOUNT_W = 4,
+    localparam int unsigned ROW_W = $clog2(ROWS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input logic                rmw_valid_i,
+    input logic [   ROW_W-1:0] rmw_row_i,
+    input logic [AMOUNT_W-1:0] rmw_amount_i,
+    input logic                rmw_write_i,
+    input logic                rmw_valid_o,
+    input logic [   LEN_W-1:0] rmw_base_o,
+    input logic                busy_o,
+
+    input logic             read_i,
+    input logic [ROW_W-1:0] raddr_i,
+    input logic [LEN_W-1:0] rdata_o,
+    input logic             write_i,
+    input logic [ROW_W-1:0] waddr_i,
+    input logic [LEN_W-1:0] wdata_i
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [ROW_W-1:0] watched_row;
+  logic [STAGES-1:0] stage_valid_q;
+  logic [STAGES-1:0][ROW_W-1:0] stage_row_q;
+  logic [STAGES-1:0][AMOUNT_W-1:0] stage_amount_q;
+  logic [STAGES-1:0] stage_write_q;
+  logic [STAGES-1:0] read_valid_q;
+  logic [STAGES-1:0][LEN_W-1:0] read_expected_q;
+  logic [STAGES-1:0] read_known_q;
+  logic known_q;
+  logic [LEN_W-1:0] count_q;
+  logic rmw_watched;
+  logic rmw_in_flight;
+
+  // Pick the row to shadow
+  // The proof lets the solver choose a row after each reset, and the
+  // simulation shadows row 0, which every job with any partition bits uses.
+`ifdef FORMAL
+  logic [ROW_W-1:0] row_choice;
+  logic [ROW_W-1:0] watched_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) watched_row_q <= row_choice;
+  end
+
+  assign watched_row = watched_row_q;
+`else
+  assign watched_row = '0;
+`endif
+
+  // Follow each request to its base two cycles later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else if (clear_i) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[0], rmw_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_row_q <= {stage_row_q[0], rmw_row_i};
+    stage_amount_q <= {stage_amount_q[0], rmw_amount_i};
+    stage_write_q <= {stage_write_q[0], rmw_write_i};
+  end
+
+  assign rmw_watched   = stage_valid_q[1] && (stage_row_q[1] == watched_row);
+  assign rmw_in_flight = rmw_valid_i || stage_valid_q[0] || (stage_valid_q[1] && stage_write_q[1]);
+
+  // Count the watched row in request order
+  // A plain write sets the count, and the row is known from the first one on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= 1'b0;
+      count_q <= '0;
+    end else if (write_i && (waddr_i == watched_row)) begin
+      known_q <= 1'b1;
+      count_q <= wdata_i;
+    end else if (rmw_watched && stage_write_q[1]) begin
+      count_q <= count_q + LEN_W'(stage_amount_q[1]);
+    end
+  end
+
+  // Expect a plain read to return the count of its request cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[0], read_i && (raddr_i == watched_row)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_expected_q <= {read_expected_q[0], count_q};
+    read_known_q <= {read_known_q[0], known_q};
+  end
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  // Start in reset
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb if (!started_q) assume (!rst_ni);
+
+  // Model the users in lhj_hist
+  // Plain writes come from the clear walk and the prefix pass, while no
+  // read-modify-write is in flight.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      HistBankEnvOneReader_M : assume (!(rmw_valid_i && read_i));
+      HistBankEnvWriteAlone_M : assume (!write_i || !rmw_in_flight);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      HistBankValid_A : assert (rmw_valid_o == stage_valid_q[1]);
+      HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == count_q);
+      HistBankRead_A :
+      assert (!(read_valid_q[1] && read_known_q[1]) || rdata_o == read_expected_q[1]);
+      HistBankBusy_A : assert (busy_o == (stage_valid_q != '0));
+    end
+  end
+`else
+  `LHJ_ASSERT(HistBankEnvOneReader_M, !(rmw_valid_i && read_i))
+  `LHJ_ASSERT(HistBankEnvWriteAlone_M, write_i |-> !rmw_in_flight)
+  `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[1])
+  `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == count_q)
+  `LHJ_ASSERT(HistBankRead_A, read_valid_q[1] && read_known_q[1] |-> rdata_o == read_expected_q[1])
+  `LHJ_ASSERT(HistBankBusy_A, busy_o == (stage_valid_q != '0))
+`endif
+
+endmodule
+
+bind lhj_hist_bank lhj_hist_bank_props #(
+    .ROWS    (ROWS),
+    .AMOUNT_W(AMOUNT_W)
+) u_hist_bank_props (.*);
+
+`ifdef FORMAL
+
+module lhj_hist_bank_formal
+  import lhj_pkg::*;
+#(
+    parameter int unsigned ROWS = 2,
+    parameter int unsigned AMOUNT_W = 4,
+    localparam int unsigned ROW_W = $clog2(ROWS)
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                clear_i,
+    input logic                rmw_valid_i,
+    input logic [   ROW_W-1:0] rmw_row_i,
+    input logic [AMOUNT_W-1:0] rmw_amount_i,
+    input logic                rmw_write_i,
+    input logic                read_i,
+    input logic [   ROW_W-1:0] raddr_i,
+    input logic                write_i,
+    input logic [   ROW_W-1:0] waddr_i,
+    input logic [   LEN_W-1:0] wdata_i
+);
+
+  lhj_hist_bank #(
+      .ROWS    (ROWS),
+      .AMOUNT_W(AMOUNT_W)
+  ) u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .rmw_valid_i (rmw_valid_i),
+      .rmw_row_i   (rmw_row_i),
+      .rmw_amount_i(rmw_amount_i),
+      .rmw_write_i (rmw_write_i),
+      .rmw_valid_o (),
+      .rmw_base_o  (),
+      .busy_o      (),
+      .read_i      (read_i),
+      .raddr_i     (raddr_i),
+      .rdata_o     (),
+      .write_i     (write_i),
+      .waddr_i     (waddr_i),
+      .wdata_i     (wdata_i)
+  );
+
+endmodule
+
+`endif
