@@ -5,3 +5,4 @@ formal/lhj_rd_props.sv
 formal/lhj_hash_props.sv
 formal/lhj_flush_props.sv
 formal/lhj_hist_bank_props.sv
+formal/lhj_ctrl_seq_props.sv

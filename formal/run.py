@@ -30,6 +30,9 @@ PROOFS = [
     ("flush_order", "formal/lhj_flush.sby", "order"),
     ("hist_bank_rows2", "formal/lhj_hist_bank.sby", "rows2"),
     ("hist_bank_rows4", "formal/lhj_hist_bank.sby", "rows4"),
+    ("ctrl_seq_contiguous", "formal/lhj_ctrl_seq.sby", "contiguous"),
+    ("ctrl_seq_paged", "formal/lhj_ctrl_seq.sby", "paged"),
+    ("mutant_m22_equiv", "formal/lhj_ctrl_m22.eqy", "M22"),
 ]
 MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 
