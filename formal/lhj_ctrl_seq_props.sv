@@ -18,6 +18,8 @@ module lhj_ctrl_seq_props
     input cpl_t cpl_o,
 
     input phase_e phase_o,
+    input logic   hist_clear_done_i,
+    input logic   fill_clear_done_i,
     input logic   units_idle_i,
     input logic   rd_error_i,
     input logic   wr_error_i
@@ -36,6 +38,10 @@ module lhj_ctrl_seq_props
   logic [SINCE_W-1:0] since_q;
   logic [SINCE_W-1:0] since_next;
   logic read_held_q;
+  logic in_clear_q;
+  logic hist_cleared_q;
+  logic fill_cleared_q;
+  logic clear_left;
 
   // Pair each descriptor taken with its completion
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,6 +108,21 @@ module lhj_ctrl_seq_props
     end
   end
 
+  // Remember the clear pulses of the clear phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_clear_q <= 1'b0;
+      hist_cleared_q <= 1'b0;
+      fill_cleared_q <= 1'b0;
+    end else begin
+      in_clear_q <= (phase_o == PHASE_CLEAR);
+      hist_cleared_q <= (phase_o == PHASE_CLEAR) && (hist_cleared_q || hist_clear_done_i);
+      fill_cleared_q <= (phase_o == PHASE_CLEAR) && (fill_cleared_q || fill_clear_done_i);
+    end
+  end
+
+  assign clear_left = in_clear_q && !(phase_o inside {PHASE_CLEAR, PHASE_ABORT});
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -126,6 +147,7 @@ module lhj_ctrl_seq_props
     if (rst_ni) begin
       CtrlTakeOne_A : assert (!ring_grant_i || !job_open_q);
       CtrlPostOne_A : assert (!cpl_push_o || job_open_q);
+      CtrlClearBoth_A : assert (!clear_left || (hist_cleared_q && fill_cleared_q));
       CtrlAbortBound_A : assert (!waiting_q || since_q < SINCE_W'(ABORT_BOUND));
       CtrlAbortedAsked_A :
       assert (!cpl_push_o || cpl_o.status != STATUS_ABORTED || abort_asked_q || abort_taken);
@@ -138,6 +160,7 @@ module lhj_ctrl_seq_props
   `LHJ_ASSERT(CtrlEnvAbortNotHeld_M, abort_request_i |-> !read_held_q)
   `LHJ_ASSERT(CtrlTakeOne_A, ring_grant_i |-> !job_open_q)
   `LHJ_ASSERT(CtrlPostOne_A, cpl_push_o |-> job_open_q)
+  `LHJ_ASSERT(CtrlClearBoth_A, clear_left |-> hist_cleared_q && fill_cleared_q)
   `LHJ_ASSERT(CtrlAbortBound_A, waiting_q |-> since_q < SINCE_W'(ABORT_BOUND))
   `LHJ_ASSERT(CtrlAbortedAsked_A,
               cpl_push_o && cpl_o.status == STATUS_ABORTED |-> abort_asked_q || abort_taken)
