@@ -182,8 +182,8 @@ void Probe::observe(const PortSample& s, uint64_t cycle) {
   // Take the rise of irq_o as the completion
   if (s.irq && !f.irq_rise) {
     f.irq_rise = cycle;
-    f.open_at_irq = reads_open_.size() + writes_open_.size() + h_.checker.aw_without_data() +
-                    h_.checker.w_without_address();
+    f.open_at_irq =
+        reads_open_.size() + writes_open_.size() + h_.checker.aw_without_data() + h_.checker.w_without_address();
   }
 
   if (trigger_ && abort_index_ == kNone && trigger_(f, cycle))
@@ -248,8 +248,8 @@ void PageRing::discard_head() {
   if (queued_.empty()) throw TestFailure("test setup: discard from an empty ring mirror");
   const lhj::RingPage page = head();
   if (!(page == queued_.front()))
-    h_.fail(format("PAGE_HEAD reads %s size code %u, expected %s size code %u", hex(page.addr).c_str(),
-                   page.size_code, hex(queued_.front().addr).c_str(), queued_.front().size_code));
+    h_.fail(format("PAGE_HEAD reads %s size code %u, expected %s size code %u", hex(page.addr).c_str(), page.size_code,
+                   hex(queued_.front().addr).c_str(), queued_.front().size_code));
   h_.write_reg(LHJ_REG_PAGE_DISCARD, 1);
   queued_.pop_front();
   offered_.assign(queued_.begin(), queued_.end());
@@ -290,6 +290,16 @@ JobCase Kit::prepare(const lhj::Job& j, const std::string& label) {
   return c;
 }
 
+void Kit::expect_abort(JobCase& c, lhj::AbortPoint point, uint8_t error_status) {
+  lhj::ModelOptions options;
+  options.build = paged ? lhj::Build::Paged : lhj::Build::Contiguous;
+  options.fill_byte_map = !paged;
+  c.expected = lhj::abort_model(c.job, h.memory, kPartitionBitsMax, point, error_status, options);
+  c.expect_status = c.expected.status;
+  c.expect_count = c.expected.count;
+  c.error_injected = c.expect_status != LHJ_STATUS_OK;
+}
+
 void Kit::feed(const JobCase& c) {
   if (!paged || c.expect_status != LHJ_STATUS_OK) return;
   uint64_t usable = 0;
@@ -310,9 +320,10 @@ void Kit::pop_expect(const JobCase& c) {
   progress(format("[%llu] done '%s': status 0x%02x (%s) count %u", (unsigned long long)h.cycle(), c.label.c_str(),
                   record.status, status_name(record.status), record.count));
   if (record.tag != c.job.tag || record.status != c.expect_status || record.count != c.expect_count)
-    h.fail(format("job '%s' (%s): completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x (%s) count %u",
-                  c.label.c_str(), describe(c.job).c_str(), record.tag, record.status, record.count, c.job.tag,
-                  c.expect_status, status_name(c.expect_status), c.expect_count));
+    h.fail(
+        format("job '%s' (%s): completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x (%s) count %u",
+               c.label.c_str(), describe(c.job).c_str(), record.tag, record.status, record.count, c.job.tag,
+               c.expect_status, status_name(c.expect_status), c.expect_count));
 }
 
 void Kit::wait_records(unsigned count, uint64_t limit, const std::string& what) {
@@ -402,18 +413,30 @@ void Kit::run_clean(const std::string& label) {
 
 const char* status_name(uint8_t status) {
   switch (status) {
-    case LHJ_STATUS_OK: return "OK";
-    case LHJ_STATUS_BAD_BITS: return "BAD_BITS";
-    case LHJ_STATUS_BAD_TUPLE: return "BAD_TUPLE";
-    case LHJ_STATUS_BAD_PAGE: return "BAD_PAGE";
-    case LHJ_STATUS_BAD_OUT_ADDR: return "BAD_OUT_ADDR";
-    case LHJ_STATUS_BAD_META_ADDR: return "BAD_META_ADDR";
-    case LHJ_STATUS_BAD_HASH: return "BAD_HASH";
-    case LHJ_STATUS_BAD_RANGE: return "BAD_RANGE";
-    case LHJ_STATUS_READ_ERROR: return "READ_ERROR";
-    case LHJ_STATUS_WRITE_ERROR: return "WRITE_ERROR";
-    case LHJ_STATUS_ABORTED: return "ABORTED";
-    default: return "unknown";
+    case LHJ_STATUS_OK:
+      return "OK";
+    case LHJ_STATUS_BAD_BITS:
+      return "BAD_BITS";
+    case LHJ_STATUS_BAD_TUPLE:
+      return "BAD_TUPLE";
+    case LHJ_STATUS_BAD_PAGE:
+      return "BAD_PAGE";
+    case LHJ_STATUS_BAD_OUT_ADDR:
+      return "BAD_OUT_ADDR";
+    case LHJ_STATUS_BAD_META_ADDR:
+      return "BAD_META_ADDR";
+    case LHJ_STATUS_BAD_HASH:
+      return "BAD_HASH";
+    case LHJ_STATUS_BAD_RANGE:
+      return "BAD_RANGE";
+    case LHJ_STATUS_READ_ERROR:
+      return "READ_ERROR";
+    case LHJ_STATUS_WRITE_ERROR:
+      return "WRITE_ERROR";
+    case LHJ_STATUS_ABORTED:
+      return "ABORTED";
+    default:
+      return "unknown";
   }
 }
 

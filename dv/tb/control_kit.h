@@ -152,6 +152,9 @@ class Kit {
   lhj::Job job(uint32_t length, unsigned code, unsigned bits, unsigned page_code = 0);
   JobCase prepare(const lhj::Job& job, const std::string& label);
 
+  // Take the expected record and bytes of a job from the abort model
+  void expect_abort(JobCase& c, lhj::AbortPoint point, uint8_t error_status);
+
   // Push the pages a job needs beyond those waiting in the ring (paged build)
   void feed(const JobCase& c);
 

@@ -91,13 +91,14 @@ void test_regs(Harness& h) {
 
   // Set ENABLE with ABORT, which reads zero, then check the strobes
   h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT);
-  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL after ENABLE and ABORT");
+  const uint32_t control = LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT;
+  expect_reg(h, LHJ_REG_CONTROL, control, LHJ_CONTROL_ENABLE, "CONTROL after ENABLE and ABORT");
   h.write_reg(LHJ_REG_CONTROL, 0, 0x0);
-  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL after a write without strobes");
+  expect_reg(h, LHJ_REG_CONTROL, control, LHJ_CONTROL_ENABLE, "CONTROL after a write without strobes");
   h.write_reg(LHJ_REG_CONTROL, 0);
-  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, 0, "CONTROL after clearing ENABLE");
+  expect_reg(h, LHJ_REG_CONTROL, control, 0, "CONTROL after clearing ENABLE");
   h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
-  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, LHJ_CONTROL_ENABLE, "CONTROL with ENABLE set");
+  expect_reg(h, LHJ_REG_CONTROL, control, LHJ_CONTROL_ENABLE, "CONTROL with ENABLE set");
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY, 0, "STATUS after ABORT on the idle block");
   expect_reg(h, LHJ_REG_CPL_COUNT, 0x7F, 0, "CPL_COUNT after ABORT on the idle block");
   expect_reg(h, LHJ_REG_EVENTS, 0x7, 0, "EVENTS after ABORT on the idle block");

@@ -48,7 +48,7 @@ uint64_t pass_bursts(const lhj::Job& j) {
 struct Plan {
   Trigger trigger;
   std::function<void(Probe&)> wait;
-  std::function<uint8_t(const Flow&)> status;
+  std::function<lhj::AbortPoint(const Flow&)> point;
   bool watch_error = false;
 };
 
@@ -95,10 +95,9 @@ Flow run_abort(Kit& kit, JobCase& a, JobCase* b, const Plan& plan) {
   }
   h.checker.watch_abort = false;
 
-  // Decide the status from where the abort landed
-  a.expect_status = plan.status(flow);
-  a.expect_count = a.expect_status == LHJ_STATUS_OK ? a.job.length : 0;
-  a.error_injected = a.expect_status != LHJ_STATUS_OK;
+  // Ask the model for the outcome where the abort landed
+  kit.expect_abort(a, plan.point(flow),
+                   flow.error ? (flow.read_error ? LHJ_STATUS_READ_ERROR : LHJ_STATUS_WRITE_ERROR) : 0);
   progress(format("  abort handshake at %llu, first error at %llu, last response at %llu, irq_o rose at %llu",
                   (unsigned long long)flow.abort_handshake, (unsigned long long)flow.error_cycle,
                   (unsigned long long)flow.last_response, (unsigned long long)flow.irq_rise));
@@ -108,24 +107,26 @@ Flow run_abort(Kit& kit, JobCase& a, JobCase* b, const Plan& plan) {
   // Check the requests and the completion bound of an aborted job
   if (a.expect_status != LHJ_STATUS_OK) {
     if (flow.new_requests)
-      h.fail(format("job '%s': %s, after the abort write handshake of cycle %llu (%llu new requests)",
-                    a.label.c_str(), flow.first_new_request.c_str(), (unsigned long long)flow.abort_handshake,
+      h.fail(format("job '%s': %s, after the abort write handshake of cycle %llu (%llu new requests)", a.label.c_str(),
+                    flow.first_new_request.c_str(), (unsigned long long)flow.abort_handshake,
                     (unsigned long long)flow.new_requests));
     if (flow.open_at_irq)
-      h.fail(format("job '%s': completion seen at cycle %llu with %llu requests of the job still open",
-                    a.label.c_str(), (unsigned long long)flow.irq_rise, (unsigned long long)flow.open_at_irq));
+      h.fail(format("job '%s': completion seen at cycle %llu with %llu requests of the job still open", a.label.c_str(),
+                    (unsigned long long)flow.irq_rise, (unsigned long long)flow.open_at_irq));
     uint64_t stop = flow.abort_handshake;
     if (flow.error && flow.error_cycle < stop) stop = flow.error_cycle;
     const uint64_t reference = std::max(stop, flow.last_response);
     if (flow.irq_rise > reference + kAbortBound + kIrqLag)
-      h.fail(format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, the later of the abort and "
-                    "the last response, where %u + %u is the bound",
-                    a.label.c_str(), (unsigned long long)flow.irq_rise,
-                    (unsigned long long)(flow.irq_rise - reference), (unsigned long long)reference, kAbortBound,
-                    kIrqLag));
+      h.fail(
+          format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, the later of the abort and "
+                 "the last response, where %u + %u is the bound",
+                 a.label.c_str(), (unsigned long long)flow.irq_rise, (unsigned long long)(flow.irq_rise - reference),
+                 (unsigned long long)reference, kAbortBound, kIrqLag));
     progress(format("  completion seen %llu cycles after cycle %llu", (unsigned long long)(flow.irq_rise - reference),
                     (unsigned long long)reference));
   }
+  if (!b)
+    expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after job '" + a.label + "'");
   const uint32_t want = LHJ_EVENT_COMPLETION | (a.expect_status != LHJ_STATUS_OK ? LHJ_EVENT_JOB_ERROR : 0);
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR, want, "EVENTS after job '" + a.label + "'");
   h.write_reg(LHJ_REG_EVENTS, kEventsAll);
@@ -145,7 +146,7 @@ Flow run_abort(Kit& kit, JobCase& a, JobCase* b, const Plan& plan) {
   return flow;
 }
 
-uint8_t aborted(const Flow&) { return LHJ_STATUS_ABORTED; }
+lhj::AbortPoint running(const Flow&) { return lhj::AbortPoint::Running; }
 
 // Phases of a contiguous job
 
@@ -155,15 +156,14 @@ struct Phase {
   unsigned bits;
 };
 
-void abort_phase(Kit& kit, const Phase& phase, Trigger trigger,
-                 std::function<void(const Flow&, const lhj::Job&)> hit) {
+void abort_phase(Kit& kit, const Phase& phase, Trigger trigger, std::function<void(const Flow&, const lhj::Job&)> hit) {
   Harness& h = kit.h;
   fixed_fabric(h);
   JobCase a = kit.prepare(kit.job(phase.length, LHJ_TUPLE_8, phase.bits), format("abort in the %s", phase.name));
   JobCase b = kit.prepare(kit.job(3000, LHJ_TUPLE_8, phase.bits), format("job after the abort in the %s", phase.name));
   Plan plan;
   plan.trigger = std::move(trigger);
-  plan.status = aborted;
+  plan.point = running;
   const Flow flow = run_abort(kit, a, &b, plan);
   hit(flow, a.job);
   progress(format("[%llu] abort in the %s: %llu read beats, %llu output and %llu metadata AWs before it",
@@ -179,53 +179,57 @@ void test_abort_phases(Harness& h) {
   {
     const Phase phase{"count pass", 20000, 12};
     const double share = 0.05 + 0.45 * h.rng.unit();
-    abort_phase(kit, phase, [=](const Flow& f, uint64_t) { return f.read_beats >= 1 + uint64_t(share * f.beats); },
-                [&](const Flow& f, const lhj::Job&) {
-                  if (f.at_abort.read_beats >= f.beats) throw TestFailure("test setup: the count pass had ended");
-                  if (f.data_aws || f.meta_aws) h.fail("writes issued by a job aborted in its count pass");
-                });
+    abort_phase(
+        kit, phase, [=](const Flow& f, uint64_t) { return f.read_beats >= 1 + uint64_t(share * f.beats); },
+        [&](const Flow& f, const lhj::Job&) {
+          if (f.at_abort.read_beats >= f.beats) throw TestFailure("test setup: the count pass had ended");
+          if (f.data_aws || f.meta_aws) h.fail("writes issued by a job aborted in its count pass");
+        });
   }
 
   // Prefix, between the last beat of the count pass and the second pass
   {
     const Phase phase{"prefix", 20000, 12};
-    abort_phase(kit, phase, [](const Flow& f, uint64_t) { return f.beats && f.read_beats == f.beats; },
-                [&](const Flow& f, const lhj::Job& j) {
-                  if (f.at_abort.read_beats != f.beats || f.at_abort.ars != pass_bursts(j) || f.at_abort.data_aws)
-                    throw TestFailure("test setup: the abort missed the prefix");
-                  if (f.ars != f.at_abort.ars) h.fail("second pass requested after an abort in the prefix");
-                  if (f.data_aws || f.meta_aws) h.fail("writes issued by a job aborted in its prefix");
-                });
+    abort_phase(
+        kit, phase, [](const Flow& f, uint64_t) { return f.beats && f.read_beats == f.beats; },
+        [&](const Flow& f, const lhj::Job& j) {
+          if (f.at_abort.read_beats != f.beats || f.at_abort.ars != pass_bursts(j) || f.at_abort.data_aws)
+            throw TestFailure("test setup: the abort missed the prefix");
+          if (f.ars != f.at_abort.ars) h.fail("second pass requested after an abort in the prefix");
+          if (f.data_aws || f.meta_aws) h.fail("writes issued by a job aborted in its prefix");
+        });
   }
 
   // Scatter pass
   {
     const Phase phase{"scatter pass", 20000, 12};
     const double share = 0.05 + 0.45 * h.rng.unit();
-    abort_phase(kit, phase,
-                [=](const Flow& f, uint64_t) {
-                  return f.read_beats >= f.beats + 1 + uint64_t(share * f.beats) && f.data_aws > 0;
-                },
-                [&](const Flow& f, const lhj::Job&) {
-                  if (f.at_abort.read_beats >= 2 * f.beats || f.at_abort.meta_aws)
-                    throw TestFailure("test setup: the scatter pass had ended");
-                  if (f.meta_aws) h.fail("metadata written by a job aborted in its scatter pass");
-                });
+    abort_phase(
+        kit, phase,
+        [=](const Flow& f, uint64_t) {
+          return f.read_beats >= f.beats + 1 + uint64_t(share * f.beats) && f.data_aws > 0;
+        },
+        [&](const Flow& f, const lhj::Job&) {
+          if (f.at_abort.read_beats >= 2 * f.beats || f.at_abort.meta_aws)
+            throw TestFailure("test setup: the scatter pass had ended");
+          if (f.meta_aws) h.fail("metadata written by a job aborted in its scatter pass");
+        });
   }
 
   // Drain, output writes after the last read beat
   {
     const Phase phase{"drain", 20000, 12};
     const uint64_t after = 1 + h.rng.below(8);
-    abort_phase(kit, phase,
-                [=](const Flow& f, uint64_t) {
-                  return f.read_beats == 2 * f.beats && f.data_aws_after_reads >= after && !f.meta_aws;
-                },
-                [&](const Flow& f, const lhj::Job&) {
-                  if (f.at_abort.meta_aws || !f.at_abort.data_aws_after_reads)
-                    throw TestFailure("test setup: the abort missed the drain");
-                  if (f.meta_aws) h.fail("metadata written by a job aborted in its drain");
-                });
+    abort_phase(
+        kit, phase,
+        [=](const Flow& f, uint64_t) {
+          return f.read_beats == 2 * f.beats && f.data_aws_after_reads >= after && !f.meta_aws;
+        },
+        [&](const Flow& f, const lhj::Job&) {
+          if (f.at_abort.meta_aws || !f.at_abort.data_aws_after_reads)
+            throw TestFailure("test setup: the abort missed the drain");
+          if (f.meta_aws) h.fail("metadata written by a job aborted in its drain");
+        });
   }
 
   // Settle, from the last output AW to the first metadata AW
@@ -254,12 +258,12 @@ void test_abort_phases(Harness& h) {
         if (f.data_aws == outputs && !last_output) last_output = cycle;
         return last_output && cycle >= last_output + delay;
       };
-      plan.status = aborted;
+      plan.point = running;
       const Flow f = run_abort(kit, a, &b, plan);
       if (f.at_abort.data_aws != outputs) throw TestFailure("test setup: the output writes differ from the reference");
       if (!f.at_abort.meta_aws) ++before_meta;
-      progress(format("  abort %llu cycles after the last output AW: %s the first metadata AW", (unsigned long long)delay,
-                      f.at_abort.meta_aws ? "after" : "before"));
+      progress(format("  abort %llu cycles after the last output AW: %s the first metadata AW",
+                      (unsigned long long)delay, f.at_abort.meta_aws ? "after" : "before"));
     }
     if (!before_meta) throw TestFailure("test setup: no abort fell between the output and the metadata writes");
   }
@@ -268,10 +272,11 @@ void test_abort_phases(Harness& h) {
   {
     const Phase phase{"metadata writes", 20000, 12};
     const uint64_t target = 1 + h.rng.below(64);
-    abort_phase(kit, phase, [=](const Flow& f, uint64_t) { return f.meta_aws >= target; },
-                [&](const Flow& f, const lhj::Job&) {
-                  if (f.at_abort.meta_aws < target) throw TestFailure("test setup: the abort missed the metadata");
-                });
+    abort_phase(
+        kit, phase, [=](const Flow& f, uint64_t) { return f.meta_aws >= target; },
+        [&](const Flow& f, const lhj::Job&) {
+          if (f.at_abort.meta_aws < target) throw TestFailure("test setup: the abort missed the metadata");
+        });
   }
 }
 
@@ -284,7 +289,7 @@ void paged_phase(Kit& kit, const char* name, Trigger trigger, std::function<void
   kit.feed(a);
   Plan plan;
   plan.trigger = std::move(trigger);
-  plan.status = aborted;
+  plan.point = running;
   const Flow flow = run_abort(kit, a, nullptr, plan);
   hit(flow);
   progress(format("[%llu] abort in the %s: %llu read beats, %llu data and %llu directory AWs before it",
@@ -312,27 +317,29 @@ void test_paged_abort_phases(Harness& h) {
   Kit kit(h);
   expect_build(kit, true);
 
-  paged_phase(kit, "pass",
-              [&](const Flow& f, uint64_t) { return f.read_beats >= f.beats / 2 && f.data_aws > 0; },
-              [&](const Flow& f) {
-                if (f.at_abort.read_beats >= f.beats) throw TestFailure("test setup: the pass had ended");
-                if (f.meta_aws) h.fail("directory written by a job aborted in its pass");
-              });
+  paged_phase(
+      kit, "pass", [&](const Flow& f, uint64_t) { return f.read_beats >= f.beats / 2 && f.data_aws > 0; },
+      [&](const Flow& f) {
+        if (f.at_abort.read_beats >= f.beats) throw TestFailure("test setup: the pass had ended");
+        if (f.meta_aws) h.fail("directory written by a job aborted in its pass");
+      });
   const uint64_t after = 1 + h.rng.below(4);
-  paged_phase(kit, "drain",
-              [=](const Flow& f, uint64_t) {
-                return f.read_beats == f.beats && f.data_aws_after_reads >= after && !f.meta_aws;
-              },
-              [&](const Flow& f) {
-                if (f.at_abort.meta_aws || !f.at_abort.data_aws_after_reads)
-                  throw TestFailure("test setup: the abort missed the drain");
-                if (f.meta_aws) h.fail("directory written by a job aborted in its drain");
-              });
+  paged_phase(
+      kit, "drain",
+      [=](const Flow& f, uint64_t) {
+        return f.read_beats == f.beats && f.data_aws_after_reads >= after && !f.meta_aws;
+      },
+      [&](const Flow& f) {
+        if (f.at_abort.meta_aws || !f.at_abort.data_aws_after_reads)
+          throw TestFailure("test setup: the abort missed the drain");
+        if (f.meta_aws) h.fail("directory written by a job aborted in its drain");
+      });
   const uint64_t target = 1 + h.rng.below(8);
-  paged_phase(kit, "directory writes", [=](const Flow& f, uint64_t) { return f.meta_aws >= target; },
-              [&](const Flow& f) {
-                if (f.at_abort.meta_aws < target) throw TestFailure("test setup: the abort missed the directory");
-              });
+  paged_phase(
+      kit, "directory writes", [=](const Flow& f, uint64_t) { return f.meta_aws >= target; },
+      [&](const Flow& f) {
+        if (f.at_abort.meta_aws < target) throw TestFailure("test setup: the abort missed the directory");
+      });
 
   // Empty ring
   {
@@ -342,7 +349,7 @@ void test_paged_abort_phases(Harness& h) {
     if (a.expected.pages_needed <= 4) throw TestFailure("test setup: the job fits in four pages");
     for (int i = 0; i < 4; ++i) kit.ring.push_new(LHJ_PAGE_4K);
     Plan plan;
-    plan.status = aborted;
+    plan.point = running;
     plan.wait = [&](Probe& probe) {
       wait_stalled(kit, probe, "on an empty ring");
       if (kit.ring.count() != 0) throw TestFailure("test setup: the job stopped with pages in the ring");
@@ -371,7 +378,7 @@ void test_paged_abort_phases(Harness& h) {
     for (int i = 0; i < 4; ++i) kit.ring.push_new(LHJ_PAGE_4K);
     const lhj::RingPage odd = kit.ring.push_new(LHJ_PAGE_8K);
     Plan plan;
-    plan.status = aborted;
+    plan.point = running;
     plan.wait = [&](Probe& probe) {
       wait_stalled(kit, probe, "behind an 8K page");
       expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT,
@@ -386,7 +393,8 @@ void test_paged_abort_phases(Harness& h) {
     h.step(8);
     expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH, 0, "EVENTS bit 5 after the abort and a clear");
     const lhj::RingPage head = kit.ring.head();
-    if (!(head == odd)) h.fail(format("PAGE_HEAD reads %s after the abort, expected the 8K page", hex(head.addr).c_str()));
+    if (!(head == odd))
+      h.fail(format("PAGE_HEAD reads %s after the abort, expected the 8K page", hex(head.addr).c_str()));
     kit.ring.discard_head();
     kit.run_clean("clean job after the abort behind an 8K page");
   }
@@ -427,22 +435,27 @@ FetchTrial fetch_trial(Kit& kit, JobCase& a, long delay, unsigned lag) {
     if (delay < 0) t.offset = long(flow.first_ar) - long(probe.write(submit).handshake);
   }
 
-  // Take the record, whatever it is, and check it against the offset later
+  // Place the abort from the record and the requests, then ask the model
   const Completion record = h.pop_completion();
   t.status = record.status;
-  if (record.tag != a.job.tag) h.fail(format("completion tag %u, expected %u", record.tag, a.job.tag));
-  a.expect_status = record.status;
-  a.expect_count = record.count;
+  lhj::AbortPoint point = lhj::AbortPoint::Fetch;
+  if (delay < 0 || record.status == LHJ_STATUS_OK)
+    point = lhj::AbortPoint::Idle;
+  else if (t.requests)
+    point = lhj::AbortPoint::Running;
+  kit.expect_abort(a, point, 0);
+  if (record.tag != a.job.tag || record.status != a.expect_status || record.count != a.expect_count)
+    h.fail(
+        format("job '%s': completion tag %u status 0x%02x count %u, the model gives tag %u status 0x%02x (%s) count %u",
+               a.label.c_str(), record.tag, record.status, record.count, a.job.tag, a.expect_status,
+               status_name(a.expect_status), a.expect_count));
   const bool ok = record.status == LHJ_STATUS_OK;
-  a.error_injected = !ok;
-  if (ok && record.count != a.job.length) h.fail(format("OK completion with count %u", record.count));
-  if (!ok && record.count != 0) h.fail(format("completion status 0x%02x with count %u", record.status, record.count));
   if (!ok && flow.new_requests)
     h.fail(format("%s, after the abort write handshake of cycle %llu", flow.first_new_request.c_str(),
                   (unsigned long long)flow.abort_handshake));
   const uint64_t taken = kit.paged ? pages_before - kit.ring.count() : 0;
-  if (!ok && !t.requests && taken) h.fail(format("a job aborted before any memory access took %llu pages",
-                                                 (unsigned long long)taken));
+  if (!ok && !t.requests && taken)
+    h.fail(format("a job aborted before any memory access took %llu pages", (unsigned long long)taken));
   std::vector<JobCase> jobs{a};
   kit.check(jobs, {taken});
   return t;
@@ -481,8 +494,8 @@ void test_abort_fetch(Harness& h) {
       h.fail(format("abort at offset %ld gave status 0x%02x", offset, t.status));
     if (t.status == LHJ_STATUS_ABORTED && !t.requests) ++quiet_aborts;
     if (t.status == LHJ_STATUS_ABORTED && offset < first.offset && t.requests)
-      h.fail(format("abort at offset %ld, before the first read at %ld, let the job make requests", offset,
-                    first.offset));
+      h.fail(
+          format("abort at offset %ld, before the first read at %ld, let the job make requests", offset, first.offset));
   }
   progress(format("outcome by offset from the SUBMIT handshake:%s", line.c_str()));
   if (!quiet_aborts) h.fail("no abort between the submit and the first read gave ABORTED without memory access");
@@ -514,7 +527,8 @@ void test_abort_invalid(Harness& h) {
       lhj::Job j = kit.job(300, LHJ_TUPLE_8, 4);
       fault.apply(j);
       JobCase a = kit.prepare(j, format("%s, abort %ld cycles after the submit", fault.name, delay));
-      if (a.expect_status != fault.status) throw TestFailure(format("test setup: the model gives 0x%02x", a.expect_status));
+      if (a.expect_status != fault.status)
+        throw TestFailure(format("test setup: the model gives 0x%02x", a.expect_status));
       const FetchTrial t = fetch_trial(kit, a, delay, lag);
       line += format(" %ld:%s", t.offset, status_name(t.status));
       if (t.status != fault.status)
@@ -608,10 +622,12 @@ void test_abort_meet_error(Harness& h) {
     Plan plan;
     plan.watch_error = true;
     plan.wait = [&](Probe& probe) { arm_read_error(h, probe, beats / 4, planned, lag); };
-    plan.status = [&](const Flow& f) {
+    plan.point = [&](const Flow& f) {
       if (!h.hbm.timed.fired || !f.error) throw TestFailure("test setup: the read error was never sent");
       offset = long(f.abort_handshake) - long(h.hbm.timed.fired_cycle);
-      return offset < 0 ? LHJ_STATUS_ABORTED : LHJ_STATUS_READ_ERROR;
+      return offset < 0    ? lhj::AbortPoint::Running
+             : offset == 0 ? lhj::AbortPoint::WithError
+                           : lhj::AbortPoint::AfterError;
     };
     run_abort(kit, a, nullptr, plan);
     h.hbm.timed = TimedError{};
@@ -632,20 +648,20 @@ void test_abort_after_error(Harness& h) {
   const unsigned lag = write_lag(h);
   for (long after : {1l, 2l, 4l, 16l, 64l}) {
     fixed_fabric(h);
-    JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
-                            format("ABORT %ld cycles after a read error", after));
+    JobCase a =
+        kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K), format("ABORT %ld cycles after a read error", after));
     kit.feed(a);
     const uint64_t beats = input_beats(a.job);
     Plan plan;
     plan.watch_error = true;
     plan.wait = [&](Probe& probe) { arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, after, lag); };
-    plan.status = [&](const Flow& f) {
+    plan.point = [&](const Flow& f) {
       if (!h.hbm.timed.fired || !f.error) throw TestFailure("test setup: the read error was never sent");
       if (f.abort_handshake <= h.hbm.timed.fired_cycle) throw TestFailure("test setup: the abort came first");
       progress(format("  abort %llu cycles after the error, %s the completion",
                       (unsigned long long)(f.abort_handshake - h.hbm.timed.fired_cycle),
                       f.abort_handshake < f.irq_rise ? "before" : "after"));
-      return uint8_t(LHJ_STATUS_READ_ERROR);
+      return lhj::AbortPoint::AfterError;
     };
     run_abort(kit, a, nullptr, plan);
     h.hbm.timed = TimedError{};
@@ -663,7 +679,7 @@ struct PostTrial {
 
 // Zero-length job whose write responses are held and then released one per
 // cycle, with a register write handed over offset cycles after the last one
-PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long offset) {
+PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long offset, long post = LONG_MIN) {
   Harness& h = kit.h;
   lhj::Job j = kit.job(0, LHJ_TUPLE_8, 1);
   j.irq = true;
@@ -718,13 +734,21 @@ PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long 
   }
   t.left = h.completions_waiting();
   if (t.left > 1) h.fail(format("CPL_COUNT %u after one job", t.left));
+
+  // An abort before the post ends the job, and one at the post or later leaves it
+  if (addr == LHJ_REG_CONTROL) {
+    kit.expect_abort(a, offset < post ? lhj::AbortPoint::Running : lhj::AbortPoint::AtPost, 0);
+    if (!t.left) h.fail(format("no completion for the job with ABORT at %+ld", offset));
+  }
   if (t.left) {
     const Completion record = h.pop_completion();
     t.status = record.status;
-    a.expect_status = record.status;
-    a.expect_count = 0;
-    a.error_injected = record.status != LHJ_STATUS_OK;
-    if (record.tag != j.tag || record.count != 0) h.fail(format("completion tag %u count %u", record.tag, record.count));
+    if (record.tag != j.tag || record.status != a.expect_status || record.count != a.expect_count)
+      h.fail(
+          format("write %s at %+ld, with the post at %+ld: completion tag %u status 0x%02x (%s) count %u, the model "
+                 "gives tag %u status 0x%02x (%s) count %u",
+                 hex(addr).c_str(), offset, post, record.tag, record.status, status_name(record.status), record.count,
+                 j.tag, a.expect_status, status_name(a.expect_status), a.expect_count));
   }
   h.write_reg(LHJ_REG_EVENTS, kEventsAll);
   h.write_reg(LHJ_REG_IRQ_ENABLE, 0);
@@ -762,13 +786,8 @@ void test_abort_meet_post(Harness& h) {
   for (unsigned i = 0; i < kRepeats; ++i) offsets.push_back(post);
   line.clear();
   for (long offset : offsets) {
-    const PostTrial t = post_trial(kit, lag, LHJ_REG_CONTROL, kAbort, offset);
+    const PostTrial t = post_trial(kit, lag, LHJ_REG_CONTROL, kAbort, offset, post);
     line += format(" %ld:%s", offset, status_name(t.status));
-    const uint8_t want = offset < post ? LHJ_STATUS_ABORTED : LHJ_STATUS_OK;
-    if (!t.left) h.fail(format("no completion for the job with ABORT at %+ld", offset));
-    if (t.status != want)
-      h.fail(format("ABORT %+ld cycles from the last response, with the post at %+ld, gave %s, expected %s", offset,
-                    post, status_name(t.status), status_name(want)));
   }
   progress(format("status by abort offset:%s", line.c_str()));
   kit.run_clean("clean job after the meetings");
@@ -782,8 +801,7 @@ const RegisterTests registration{
     {"abort_meet_error", "ABORT in the cycle of a read error response", test_abort_meet_error},
     {"abort_after_error", "ABORT while a job ends after a read error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
-    {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits",
-     test_paged_abort_phases},
+    {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
     {"paged_abort_invalid", "paged build: ABORT during the fetch of invalid descriptors", test_abort_invalid},
     {"paged_abort_idle", "paged build: ABORT with no job running", test_abort_idle},

@@ -1,5 +1,6 @@
 // Engine enable
 
+#include <algorithm>
 #include <vector>
 
 #include "control_kit.h"
@@ -37,11 +38,15 @@ void expect_held(Kit& kit, unsigned waiting, unsigned records, const std::string
                   when.c_str(), waiting));
 }
 
-// Pop the records in submission order, taking each as it comes
-void take_in_order(Kit& kit, const std::vector<JobCase>& jobs, size_t first) {
-  for (size_t i = first; i < jobs.size(); ++i) {
-    kit.wait_records(1, kit.bound(jobs[i].job), jobs[i].label);
-    kit.pop_expect(jobs[i]);
+// Pop the records in the order in which the engine model takes the jobs
+void take_in_order(Kit& kit, lhj::Engine& engine, const std::vector<JobCase>& jobs) {
+  while (const auto next = engine.take()) {
+    auto it = std::find_if(jobs.begin(), jobs.end(), [&](const JobCase& c) { return c.job.tag == next->tag; });
+    if (it == jobs.end()) throw TestFailure("test setup: the engine model took an unknown job");
+    kit.wait_records(1, kit.bound(it->job), it->label);
+    kit.pop_expect(*it);
+    engine.complete();
+    engine.pop();
   }
 }
 
@@ -69,32 +74,40 @@ void test_enable_hold(Harness& h) {
   std::vector<const JobCase*> group;
   for (const JobCase& c : jobs) group.push_back(&c);
   kit.begin(group);
+  lhj::Engine engine;
   for (const JobCase& c : jobs) {
     h.submit(c.job);
+    engine.submit(c.job);
     progress(format("[%llu] submit '%s': %s", (unsigned long long)h.cycle(), c.label.c_str(), describe(c.job).c_str()));
   }
-  expect_held(kit, unsigned(jobs.size()), 0, "with ENABLE clear from reset");
+  expect_held(kit, unsigned(engine.ring_count()), 0, "with ENABLE clear from reset");
   expect_reg(h, LHJ_REG_CONTROL, ~0u, 0, "CONTROL with descriptors waiting");
 
   // Start them with one write
   h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT);
+  engine.set_enable(true);
   expect_reg(h, LHJ_REG_CONTROL, kControlBits, LHJ_CONTROL_ENABLE, "CONTROL after ENABLE with ABORT");
-  take_in_order(kit, jobs, 0);
+  take_in_order(kit, engine, jobs);
   kit.check(jobs, pages_of(jobs));
   expect_reg(h, LHJ_REG_RING_COUNT, 0x7F, 0, "RING_COUNT after the jobs");
 
   // Clear ENABLE again, submit, and release
   h.write_reg(LHJ_REG_CONTROL, 0);
+  engine.set_enable(false);
   expect_reg(h, LHJ_REG_CONTROL, kControlBits, 0, "CONTROL after clearing ENABLE");
   std::vector<JobCase> more;
   for (unsigned i = 0; i < 3; ++i)
     more.push_back(kit.prepare(kit.job(1000, LHJ_TUPLE_16, 5, LHJ_PAGE_4K), format("job %u after a clear", i)));
   for (const JobCase& c : more) kit.feed(c);
   kit.begin({&more[0], &more[1], &more[2]});
-  for (const JobCase& c : more) h.submit(c.job);
-  expect_held(kit, 3, 0, "with ENABLE cleared by software");
+  for (const JobCase& c : more) {
+    h.submit(c.job);
+    engine.submit(c.job);
+  }
+  expect_held(kit, unsigned(engine.ring_count()), 0, "with ENABLE cleared by software");
   h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
-  take_in_order(kit, more, 0);
+  engine.set_enable(true);
+  take_in_order(kit, engine, more);
   kit.check(more, pages_of(more));
 }
 
@@ -110,12 +123,20 @@ void test_enable_clear(Harness& h) {
   jobs.push_back(kit.prepare(kit.job(2000, LHJ_TUPLE_32, 5, LHJ_PAGE_4K), "second job held by the clear"));
   for (const JobCase& c : jobs) kit.feed(c);
   kit.begin({&jobs[0], &jobs[1], &jobs[2]});
+  lhj::Engine engine;
+  engine.set_enable(true);
   h.submit(jobs[0].job);
+  engine.submit(jobs[0].job);
+  const auto running = engine.take();
   h.set_deadline(h.cycle() + 20000, "the first job's reads");
   while (h.hbm.reads().empty()) h.step();
   h.clear_deadline();
-  for (size_t i = 1; i < jobs.size(); ++i) h.submit(jobs[i].job);
+  for (size_t i = 1; i < jobs.size(); ++i) {
+    h.submit(jobs[i].job);
+    engine.submit(jobs[i].job);
+  }
   h.write_reg(LHJ_REG_CONTROL, 0);
+  engine.set_enable(false);
   const uint64_t cleared = h.cycle();
   const bool busy = (h.read_reg(LHJ_REG_STATUS) & LHJ_STATUS_BUSY) != 0;
   progress(format("[%llu] ENABLE cleared with %zu read bursts issued, STATUS busy %d", (unsigned long long)cleared,
@@ -123,19 +144,25 @@ void test_enable_clear(Harness& h) {
   if (!busy) throw TestFailure("test setup: the first job had ended when ENABLE was cleared");
 
   // The running job completes, and the others wait
+  if (!running || running->tag != jobs[0].job.tag) throw TestFailure("test setup: the engine model runs another job");
   kit.wait_records(1, kit.bound(jobs[0].job), jobs[0].label);
   kit.pop_expect(jobs[0]);
-  expect_held(kit, 2, 0, "after the running job completed");
+  engine.complete();
+  engine.pop();
+  if (engine.can_take()) throw TestFailure("test setup: the engine model takes a job with ENABLE clear");
+  expect_held(kit, unsigned(engine.ring_count()), 0, "after the running job completed");
   for (size_t i = 1; i < jobs.size(); ++i)
     for (const ReadRecord& r : h.hbm.reads())
-      if (r.addr >= (jobs[i].job.in_addr & ~uint64_t(kBeatBytes - 1)) && r.addr < jobs[i].job.in_addr + jobs[i].job.in_bytes())
+      if (r.addr >= (jobs[i].job.in_addr & ~uint64_t(kBeatBytes - 1)) &&
+          r.addr < jobs[i].job.in_addr + jobs[i].job.in_bytes())
         h.fail(format("'%s' read %s at cycle %llu while ENABLE was clear", jobs[i].label.c_str(), hex(r.addr).c_str(),
                       (unsigned long long)r.cycle));
 
   // Set ENABLE and let the held jobs run in order
   h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  engine.set_enable(true);
   expect_reg(h, LHJ_REG_CONTROL, kControlBits, LHJ_CONTROL_ENABLE, "CONTROL after setting ENABLE");
-  take_in_order(kit, jobs, 1);
+  take_in_order(kit, engine, jobs);
   kit.check(jobs, pages_of(jobs));
 }
 
