@@ -304,7 +304,9 @@ void Kit::feed(const JobCase& c) {
   if (!paged || c.expect_status != LHJ_STATUS_OK) return;
   uint64_t usable = 0;
   for (const lhj::RingPage& page : ring.offered()) usable += page.size_code == c.job.page_code;
+  usable = usable > reserved_ ? usable - reserved_ : 0;
   for (uint64_t i = usable; i < c.expected.pages_needed; ++i) ring.push_new(c.job.page_code);
+  reserved_ += c.expected.pages_needed;
 }
 
 void Kit::begin(const std::vector<const JobCase*>& jobs) {
@@ -381,6 +383,7 @@ void Kit::check(std::vector<JobCase>& jobs, const std::vector<uint64_t>& taken) 
     total += taken[i];
   }
   ring.take(total);
+  reserved_ = 0;
   const unsigned count = ring.count();
   if (count != ring.queued())
     h.fail(format("PAGE_COUNT %u after the jobs, the ring mirror holds %zu pages", count, ring.queued()));

@@ -176,6 +176,10 @@ class Kit {
   void run_clean(const std::string& label);
 
   uint64_t bound(const lhj::Job& job) const;
+
+ private:
+  // Pages pushed for jobs that have not been checked yet
+  uint64_t reserved_ = 0;
 };
 
 const char* status_name(uint8_t status);

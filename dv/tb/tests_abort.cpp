@@ -44,6 +44,20 @@ uint64_t pass_bursts(const lhj::Job& j) {
   return last / 512 - j.in_addr / 512 + 1;
 }
 
+// Rule violations of aborted jobs, kept so that one run shows every phase
+std::vector<std::string> findings;
+
+void note(Harness& h, const std::string& what) {
+  findings.push_back(format("%s at cycle %llu", what.c_str(), (unsigned long long)h.cycle()));
+  progress("  finding: " + findings.back());
+}
+
+void report_findings() {
+  if (findings.empty()) return;
+  progress(format("%zu findings in all", findings.size()));
+  throw TestFailure(format("%s (first of %zu findings)", findings.front().c_str(), findings.size()));
+}
+
 // How an abort trial is set up and what it must end with
 struct Plan {
   Trigger trigger;
@@ -107,21 +121,21 @@ Flow run_abort(Kit& kit, JobCase& a, JobCase* b, const Plan& plan) {
   // Check the requests and the completion bound of an aborted job
   if (a.expect_status != LHJ_STATUS_OK) {
     if (flow.new_requests)
-      h.fail(format("job '%s': %s, after the abort write handshake of cycle %llu (%llu new requests)", a.label.c_str(),
-                    flow.first_new_request.c_str(), (unsigned long long)flow.abort_handshake,
-                    (unsigned long long)flow.new_requests));
+      note(h, format("job '%s': %s, after the abort write handshake of cycle %llu (%llu new requests)", a.label.c_str(),
+                     flow.first_new_request.c_str(), (unsigned long long)flow.abort_handshake,
+                     (unsigned long long)flow.new_requests));
     if (flow.open_at_irq)
-      h.fail(format("job '%s': completion seen at cycle %llu with %llu requests of the job still open", a.label.c_str(),
-                    (unsigned long long)flow.irq_rise, (unsigned long long)flow.open_at_irq));
+      note(h, format("job '%s': completion seen at cycle %llu with %llu requests of the job still open",
+                     a.label.c_str(), (unsigned long long)flow.irq_rise, (unsigned long long)flow.open_at_irq));
     uint64_t stop = flow.abort_handshake;
     if (flow.error && flow.error_cycle < stop) stop = flow.error_cycle;
     const uint64_t reference = std::max(stop, flow.last_response);
     if (flow.irq_rise > reference + kAbortBound + kIrqLag)
-      h.fail(
-          format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, the later of the abort and "
-                 "the last response, where %u + %u is the bound",
-                 a.label.c_str(), (unsigned long long)flow.irq_rise, (unsigned long long)(flow.irq_rise - reference),
-                 (unsigned long long)reference, kAbortBound, kIrqLag));
+      note(h,
+           format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, the later of the abort and "
+                  "the last response, where %u + %u is the bound",
+                  a.label.c_str(), (unsigned long long)flow.irq_rise, (unsigned long long)(flow.irq_rise - reference),
+                  (unsigned long long)reference, kAbortBound, kIrqLag));
     progress(format("  completion seen %llu cycles after cycle %llu", (unsigned long long)(flow.irq_rise - reference),
                     (unsigned long long)reference));
   }
@@ -278,6 +292,7 @@ void test_abort_phases(Harness& h) {
           if (f.at_abort.meta_aws < target) throw TestFailure("test setup: the abort missed the metadata");
         });
   }
+  report_findings();
 }
 
 // Phases of a paged job
@@ -398,6 +413,7 @@ void test_paged_abort_phases(Harness& h) {
     kit.ring.discard_head();
     kit.run_clean("clean job after the abort behind an 8K page");
   }
+  report_findings();
 }
 
 // Abort during fetch and validation
@@ -451,8 +467,8 @@ FetchTrial fetch_trial(Kit& kit, JobCase& a, long delay, unsigned lag) {
                status_name(a.expect_status), a.expect_count));
   const bool ok = record.status == LHJ_STATUS_OK;
   if (!ok && flow.new_requests)
-    h.fail(format("%s, after the abort write handshake of cycle %llu", flow.first_new_request.c_str(),
-                  (unsigned long long)flow.abort_handshake));
+    note(h, format("%s, after the abort write handshake of cycle %llu", flow.first_new_request.c_str(),
+                   (unsigned long long)flow.abort_handshake));
   const uint64_t taken = kit.paged ? pages_before - kit.ring.count() : 0;
   if (!ok && !t.requests && taken)
     h.fail(format("a job aborted before any memory access took %llu pages", (unsigned long long)taken));
@@ -489,18 +505,19 @@ void test_abort_fetch(Harness& h) {
     line += format(" %ld:%s%s", offset, status_name(t.status), t.requests ? "+mem" : "");
     if (t.status == LHJ_STATUS_ABORTED) aborted_seen = true;
     if (t.status == LHJ_STATUS_OK && aborted_seen)
-      h.fail(format("abort at offset %ld left the job OK after an earlier offset aborted it", offset));
+      note(h, format("abort at offset %ld left the job OK after an earlier offset aborted it", offset));
     if (t.status != LHJ_STATUS_OK && t.status != LHJ_STATUS_ABORTED)
-      h.fail(format("abort at offset %ld gave status 0x%02x", offset, t.status));
+      note(h, format("abort at offset %ld gave status 0x%02x", offset, t.status));
     if (t.status == LHJ_STATUS_ABORTED && !t.requests) ++quiet_aborts;
     if (t.status == LHJ_STATUS_ABORTED && offset < first.offset && t.requests)
-      h.fail(
-          format("abort at offset %ld, before the first read at %ld, let the job make requests", offset, first.offset));
+      note(h, format("abort at offset %ld, before the first read at %ld, let the job make requests", offset,
+                     first.offset));
   }
   progress(format("outcome by offset from the SUBMIT handshake:%s", line.c_str()));
-  if (!quiet_aborts) h.fail("no abort between the submit and the first read gave ABORTED without memory access");
+  if (!quiet_aborts) note(h, "no abort between the submit and the first read gave ABORTED without memory access");
   progress(format("[%llu] %u aborts met the fetch or validation", (unsigned long long)h.cycle(), quiet_aborts));
   kit.run_clean("clean job after the fetch aborts");
+  report_findings();
 }
 
 void test_abort_invalid(Harness& h) {
@@ -539,6 +556,7 @@ void test_abort_invalid(Harness& h) {
     progress(format("%s, outcome by offset:%s", fault.name, line.c_str()));
   }
   kit.run_clean("clean job after the invalid descriptors");
+  report_findings();
 }
 
 // Abort with no job running
@@ -640,6 +658,7 @@ void test_abort_meet_error(Harness& h) {
   progress(format("trials by offset of the abort from the error response:%s", line.c_str()));
   if (hits[0] < 2) throw TestFailure("test setup: the abort met the error response in fewer than two trials");
   kit.run_clean("clean job after the meetings");
+  report_findings();
 }
 
 void test_abort_after_error(Harness& h) {
@@ -667,6 +686,7 @@ void test_abort_after_error(Harness& h) {
     h.hbm.timed = TimedError{};
     kit.run_clean("clean job after the error");
   }
+  report_findings();
 }
 
 // Abort meeting the completion post
@@ -674,6 +694,7 @@ void test_abort_after_error(Harness& h) {
 struct PostTrial {
   long offset = 0;
   uint8_t status = 0;
+  uint8_t model_status = 0;
   unsigned left = 0;
 };
 
@@ -740,9 +761,16 @@ PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long 
     kit.expect_abort(a, offset < post ? lhj::AbortPoint::Running : lhj::AbortPoint::AtPost, 0);
     if (!t.left) h.fail(format("no completion for the job with ABORT at %+ld", offset));
   }
+  t.model_status = a.expect_status;
   if (t.left) {
     const Completion record = h.pop_completion();
     t.status = record.status;
+
+    // Leave a wrong status of an abort to the caller, which prints the whole sweep
+    if (addr == LHJ_REG_CONTROL && record.status != a.expect_status) {
+      a.expect_status = record.status;
+      a.error_injected = true;
+    }
     if (record.tag != j.tag || record.status != a.expect_status || record.count != a.expect_count)
       h.fail(
           format("write %s at %+ld, with the post at %+ld: completion tag %u status 0x%02x (%s) count %u, the model "
@@ -785,12 +813,18 @@ void test_abort_meet_post(Harness& h) {
   for (long offset = post - 4; offset <= post + 3; ++offset) offsets.push_back(offset);
   for (unsigned i = 0; i < kRepeats; ++i) offsets.push_back(post);
   line.clear();
+  std::string wrong;
   for (long offset : offsets) {
     const PostTrial t = post_trial(kit, lag, LHJ_REG_CONTROL, kAbort, offset, post);
     line += format(" %ld:%s", offset, status_name(t.status));
+    if (t.status != t.model_status && wrong.empty())
+      wrong = format("ABORT %+ld cycles after the last write response, with the post at %+ld, gave %s, the model %s",
+                     offset, post, status_name(t.status), status_name(t.model_status));
   }
   progress(format("status by abort offset:%s", line.c_str()));
+  if (!wrong.empty()) h.fail(wrong);
   kit.run_clean("clean job after the meetings");
+  report_findings();
 }
 
 const RegisterTests registration{
