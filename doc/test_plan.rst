@@ -235,7 +235,11 @@ alone, and records the handshake. Every aborted job must meet these checks:
   The pages taken are the pushed pages less ``PAGE_COUNT``.
 
 The next job must then match the model byte for byte and pass the four
-invariants (contiguous) or ``lhj::check_paged`` (paged).
+invariants (contiguous) or ``lhj::check_paged`` (paged). The expected record
+comes from ``lhj::abort_model`` for the point where the abort landed, and the
+order of jobs from ``lhj::Engine``. A test keeps going after a broken rule on
+requests or on the bound, prints each one as a finding, and fails at its end
+with the first.
 
 .. list-table::
    :header-rows: 1
@@ -260,7 +264,7 @@ invariants (contiguous) or ``lhj::check_paged`` (paged).
      - ``ABORT`` with no job, and again right after a completion, leaves ``STATUS``, ``CPL_COUNT`` and ``EVENTS`` at zero and makes no request, and a clean job follows. With ``ENABLE`` clear, ``ABORT`` leaves two waiting descriptors in the ring, and they complete ``OK`` in order once ``ENABLE`` is set.
      - engine control
    * - ``abort_meet_error``, ``paged_abort_meet_error``
-     - a timed SLVERR on an R beat in the first quarter of the input, with ``ABORT`` planned 3 cycles before it to 3 after, and four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later ``READ_ERROR``. At least two trials must meet the error in one cycle.
+     - a timed SLVERR on an R beat in the first quarter of the input, then a timed DECERR on a B response once 50 output writes are issued (the write responses are held for 40 cycles and the error goes out on the first one released). For each, ``ABORT`` is planned 3 cycles before the error to 3 after, with four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later the error code. At least two trials of each kind must meet the error in one cycle.
      - engine control
    * - ``abort_after_error``, ``paged_abort_after_error``
      - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each. Every job must complete with ``READ_ERROR``.
@@ -272,7 +276,7 @@ invariants (contiguous) or ``lhj::check_paged`` (paged).
      - ``CONTROL`` reads zero after reset. Four jobs and a rejected one, submitted with ``ENABLE`` clear, wait for 2,000 cycles with ``RING_COUNT`` at 5, ``STATUS`` and ``CPL_COUNT`` at zero and no memory request. One write of ``ENABLE`` with ``ABORT`` starts them, ``CONTROL`` then reads 1, and the jobs complete in submission order. Three more jobs are held the same way after ``ENABLE`` is cleared.
      - engine control
    * - ``enable_clear``, ``paged_enable_clear``
-     - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set.
+     - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set. A write of ``ABORT`` with ``ENABLE`` clear then ends a running job with ``ABORTED`` and holds the job behind it until ``ENABLE`` is set again.
      - engine control
 
 The remaining tests of the list cover the functional corners.

@@ -4,6 +4,7 @@
 #include <climits>
 #include <functional>
 #include <map>
+#include <memory>
 #include <vector>
 
 #include "control_kit.h"
@@ -622,41 +623,71 @@ void arm_read_error(Harness& h, Probe& probe, uint64_t beats_before, long abort_
   };
 }
 
+// Hold the write responses once the job has issued some writes, then release
+// them with an error on the first, which goes out in the release cycle
+void arm_write_error(Harness& h, Probe& probe, long abort_after, unsigned lag) {
+  auto release = std::make_shared<uint64_t>(0);
+  probe.extra = [&h, &probe, abort_after, lag, release](const Flow& f, uint64_t cycle) {
+    if (!*release && f.data_aws >= 50) {
+      *release = cycle + 40;
+      h.hbm.hold_b = true;
+      h.hbm.timed = TimedError{};
+      h.hbm.timed.armed = true;
+      h.hbm.timed.from_cycle = *release;
+      h.hbm.timed.on_write = true;
+      h.hbm.timed.resp = kRespDecerr;
+      probe.plan_abort(uint64_t(long(*release) + abort_after - long(lag)), kAbort);
+    }
+    if (*release && cycle + 1 == *release) h.hbm.hold_b = false;
+  };
+}
+
 void test_abort_meet_error(Harness& h) {
   Kit kit(h);
   expect_build(kit);
   const unsigned lag = write_lag(h);
-  std::map<long, unsigned> hits;
   std::vector<long> offsets;
   for (long d = -3; d <= 3; ++d) offsets.push_back(d);
   for (unsigned i = 0; i < kRepeats; ++i) offsets.push_back(0);
-  for (long planned : offsets) {
-    fixed_fabric(h);
-    JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
-                            format("read error with ABORT planned %+ld cycles from it", planned));
-    kit.feed(a);
-    const uint64_t beats = input_beats(a.job);
-    long offset = 0;
-    Plan plan;
-    plan.watch_error = true;
-    plan.wait = [&](Probe& probe) { arm_read_error(h, probe, beats / 4, planned, lag); };
-    plan.point = [&](const Flow& f) {
-      if (!h.hbm.timed.fired || !f.error) throw TestFailure("test setup: the read error was never sent");
-      offset = long(f.abort_handshake) - long(h.hbm.timed.fired_cycle);
-      return offset < 0    ? lhj::AbortPoint::Running
-             : offset == 0 ? lhj::AbortPoint::WithError
-                           : lhj::AbortPoint::AfterError;
-    };
-    run_abort(kit, a, nullptr, plan);
-    h.hbm.timed = TimedError{};
-    ++hits[offset];
-    progress(format("  abort handshake %+ld cycles from the error response", offset));
-    if (kit.paged) kit.run_clean("clean job after the meeting");
+  for (const bool on_read : {true, false}) {
+    const char* kind = on_read ? "read" : "write";
+    std::map<long, unsigned> hits;
+    for (long planned : offsets) {
+      fixed_fabric(h);
+      JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
+                              format("%s error with ABORT planned %+ld cycles from it", kind, planned));
+      kit.feed(a);
+      const uint64_t beats = input_beats(a.job);
+      long offset = 0;
+      Plan plan;
+      plan.watch_error = true;
+      plan.wait = [&](Probe& probe) {
+        if (on_read)
+          arm_read_error(h, probe, beats / 4, planned, lag);
+        else
+          arm_write_error(h, probe, planned, lag);
+      };
+      plan.point = [&](const Flow& f) {
+        if (!h.hbm.timed.fired || !f.error || f.read_error != on_read)
+          throw TestFailure(format("test setup: the %s error was never sent", kind));
+        offset = long(f.abort_handshake) - long(h.hbm.timed.fired_cycle);
+        return offset < 0    ? lhj::AbortPoint::Running
+               : offset == 0 ? lhj::AbortPoint::WithError
+                             : lhj::AbortPoint::AfterError;
+      };
+      run_abort(kit, a, nullptr, plan);
+      h.hbm.timed = TimedError{};
+      h.hbm.hold_b = false;
+      ++hits[offset];
+      progress(format("  abort handshake %+ld cycles from the %s error response", offset, kind));
+      if (kit.paged) kit.run_clean("clean job after the meeting");
+    }
+    std::string line;
+    for (const auto& [offset, count] : hits) line += format(" %ld:%u", offset, count);
+    progress(format("trials by offset of the abort from the %s error response:%s", kind, line.c_str()));
+    if (hits[0] < 2)
+      throw TestFailure(format("test setup: the abort met the %s error response in fewer than two trials", kind));
   }
-  std::string line;
-  for (const auto& [offset, count] : hits) line += format(" %ld:%u", offset, count);
-  progress(format("trials by offset of the abort from the error response:%s", line.c_str()));
-  if (hits[0] < 2) throw TestFailure("test setup: the abort met the error response in fewer than two trials");
   kit.run_clean("clean job after the meetings");
   report_findings();
 }
@@ -832,14 +863,15 @@ const RegisterTests registration{
     {"abort_fetch", "ABORT swept over the fetch and validation of a job", test_abort_fetch},
     {"abort_invalid", "ABORT during the fetch of descriptors that fail validation", test_abort_invalid},
     {"abort_idle", "ABORT with no job running", test_abort_idle},
-    {"abort_meet_error", "ABORT in the cycle of a read error response", test_abort_meet_error},
+    {"abort_meet_error", "ABORT in the cycle of a read or write error response", test_abort_meet_error},
     {"abort_after_error", "ABORT while a job ends after a read error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
     {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
     {"paged_abort_invalid", "paged build: ABORT during the fetch of invalid descriptors", test_abort_invalid},
     {"paged_abort_idle", "paged build: ABORT with no job running", test_abort_idle},
-    {"paged_abort_meet_error", "paged build: ABORT in the cycle of a read error response", test_abort_meet_error},
+    {"paged_abort_meet_error", "paged build: ABORT in the cycle of a read or write error response",
+     test_abort_meet_error},
     {"paged_abort_after_error", "paged build: ABORT while a job ends after a read error", test_abort_after_error},
     {"paged_abort_meet_post", "paged build: ABORT in the cycle of the completion post", test_abort_meet_post},
 };

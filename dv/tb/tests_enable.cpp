@@ -164,13 +164,38 @@ void test_enable_clear(Harness& h) {
   expect_reg(h, LHJ_REG_CONTROL, kControlBits, LHJ_CONTROL_ENABLE, "CONTROL after setting ENABLE");
   take_in_order(kit, engine, jobs);
   kit.check(jobs, pages_of(jobs));
+
+  // Abort a running job with ENABLE cleared in the same write
+  JobCase c = kit.prepare(kit.job(20000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K), "job aborted by a write that clears ENABLE");
+  JobCase d = kit.prepare(kit.job(2000, LHJ_TUPLE_16, 4, LHJ_PAGE_4K), "job held by that write");
+  kit.feed(c);
+  kit.feed(d);
+  kit.begin({&c, &d});
+  const size_t pages_before = kit.ring.queued();
+  h.submit(c.job);
+  h.set_deadline(h.cycle() + 20000, "the reads of the job to abort");
+  while (h.hbm.reads().empty()) h.step();
+  h.clear_deadline();
+  h.submit(d.job);
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ABORT);
+  kit.expect_abort(c, lhj::AbortPoint::Running, 0);
+  kit.wait_records(1, kit.bound(c.job), c.label);
+  kit.pop_expect(c);
+  expect_reg(h, LHJ_REG_CONTROL, kControlBits, 0, "CONTROL after ABORT with ENABLE clear");
+  expect_held(kit, 1, 0, "after an abort that cleared ENABLE");
+  const uint64_t taken = kit.paged ? pages_before - kit.ring.count() : 0;
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  kit.wait_records(1, kit.bound(d.job), d.label);
+  kit.pop_expect(d);
+  std::vector<JobCase> last{c, d};
+  kit.check(last, {taken, d.expected.pages_needed});
 }
 
 const RegisterTests registration{
     {"enable_hold", "descriptors held while ENABLE is clear, then run in order", test_enable_hold},
-    {"enable_clear", "ENABLE cleared while a job runs: it completes and the next waits", test_enable_clear},
+    {"enable_clear", "ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
     {"paged_enable_hold", "paged build: descriptors held while ENABLE is clear", test_enable_hold},
-    {"paged_enable_clear", "paged build: ENABLE cleared while a job runs", test_enable_clear},
+    {"paged_enable_clear", "paged build: ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
 };
 
 }  // namespace
