@@ -66,7 +66,7 @@ or ``CPL_POP`` acts whatever its data and strobes. Reads of unassigned offsets
 return zero, writes to read-only or unassigned offsets are ignored, and every
 response is OKAY. The AXI4-Lite subordinate accepts the AW and W channels of a
 write in any order and handles one write and one read at a time. AxPROT is
-ignored.
+ignored. The handshake of a write is the later of its AW and W handshakes.
 
 .. list-table::
    :header-rows: 1
@@ -265,22 +265,28 @@ Engine control
 The engine takes descriptors from the ring only while ``CONTROL.ENABLE`` is set.
 ``ENABLE`` is clear after reset, so you can fill the ring first and start the
 jobs with one write. Submits are accepted and counted in ``RING_COUNT`` whatever
-the value of ``ENABLE``. Clearing ``ENABLE`` stops the engine from taking the next
-descriptor, and a job already taken runs to its completion.
+the value of ``ENABLE``. A write to ``ENABLE`` acts from the second cycle after
+its handshake. Clearing it stops the engine from taking further descriptors,
+and a job already taken runs to its completion.
 
-A job is running from the cycle it is taken from the ring, when ``STATUS`` bit 0
-is set, to the cycle its completion is posted. Writing one to ``CONTROL.ABORT``
-while a job is running ends that job through the same path as an error
-response. From the cycle after the write handshake no ARVALID or AWVALID of the
-job is newly asserted, addresses already presented complete with their W
-beats, and every outstanding R beat and B response is accepted. The job then
-completes with status ``ABORTED`` and a tuple count of zero, which sets
-``EVENTS`` bit 1, and the next descriptor runs as if the aborted job had not been
-run. A job whose descriptor fails validation completes with its validation code
-even when ``ABORT`` is written during its fetch or validation, and a job that
-has already accepted an error response completes with the error code. Writing
-``ABORT`` while no job is running has no effect. The value written to
-``ENABLE`` in the same write takes effect as usual.
+The engine takes a descriptor in a cycle in which ``ENABLE`` is set, the ring
+holds a descriptor and the completion queue has room. The job is running, and
+``STATUS`` bit 0 is set, from the next cycle to the cycle its completion is
+posted. Writing one to ``CONTROL.ABORT`` ends the job that is running in the
+cycle of the write handshake through the same path as an error response. From
+the cycle after the handshake no ARVALID or AWVALID of the job is newly
+asserted, addresses already presented complete with their W beats, and every
+outstanding R beat and B response is accepted. The job then completes with
+status ``ABORTED`` and a tuple count of zero, which sets ``EVENTS`` bit 1, and
+the next descriptor runs as if the aborted job had not been run. A job whose
+descriptor fails validation completes with its validation code even when
+``ABORT`` is written during its fetch or validation, and a job that has already
+accepted an error response completes with the error code. A job also keeps its
+own status when the handshake falls in one of the two cycles before its
+completion is posted. Writing ``ABORT`` while no job is running has no effect.
+The value written to ``ENABLE`` in the same write takes effect as usual. The
+table "Where requests meet" places every ``ABORT`` and ``ENABLE`` write by its
+handshake.
 
 An aborted job, whether ended by ``ABORT`` or by an error response, posts its
 completion within 16 cycles of the later of the abort (the ``ABORT`` write
@@ -357,9 +363,11 @@ When a job ends, one record is placed in the 64-entry completion queue:
 
 A job starts only when the completion queue has room for its record, so a
 record is never lost. Records are in job order. You read the head record from
-``CPL_HEAD_LO`` and ``CPL_HEAD_HI`` and remove it by writing ``CPL_POP``. An
-``OK`` record is posted only after every write of the job has received its
-response.
+``CPL_HEAD_LO`` and ``CPL_HEAD_HI`` and remove it by writing ``CPL_POP``, which
+acts two cycles after its handshake. The cycle in which a completion is posted
+is therefore two cycles after the handshake of a ``CPL_POP`` that meets it, and
+you can find it from the ports. An ``OK`` record is posted only after every
+write of the job has received its response.
 
 Reads
 -----
@@ -553,7 +561,7 @@ Where requests meet
      - Outcome
    * - a submit in the cycle the engine takes a descriptor from a full ring
      - the submit is dropped, because the ring is still full when the write is handled
-   * - ``CPL_POP`` in the cycle a completion is posted
+   * - ``CPL_POP`` acting in the cycle a completion is posted, two cycles after its handshake
      - both take effect, and the count is unchanged when the queue was not empty
    * - ``CPL_POP`` on an empty queue
      - no effect
@@ -575,11 +583,15 @@ Where requests meet
      - the bit stays set
    * - ``ABORT`` in the cycle an error response is accepted
      - the error code is posted
-   * - ``ABORT`` in the cycle the job posts its completion
+   * - ``ABORT`` while the job is running, one or more cycles before it accepts an error response
+     - ``ABORTED`` is posted, because the abort came first
+   * - ``ABORT`` in the cycle the job posts its completion, or in one of the two cycles before it
      - the completion is posted with its own status, and the abort has no effect
+   * - ``ABORT`` in the cycle the engine takes a descriptor
+     - the abort has no effect, and the job runs
    * - ``ABORT`` while the job is in its fetch or validation
      - ``ABORTED`` is posted without any memory access, unless the descriptor fails validation, in which case its validation code is posted
-   * - ``ENABLE`` cleared in the cycle the engine takes a descriptor
+   * - ``ENABLE`` cleared in the cycle the engine takes a descriptor, or in the cycle before it
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
    * - paged build: ``ABORT`` while the job waits for a page
      - the waiting write is never issued, ``STATUS`` bit 1 and ``EVENTS`` bit 5 stop being set, and ``ABORTED`` is posted

@@ -242,7 +242,7 @@ depends on the phase it meets:
      - none
 
 A ``CPL_POP`` acts two cycles after its handshake, so an ``ABORT`` and a
-``CPL_POP`` written in the same cycle meet the same post only if the abort
-spares a job whose metadata ends as the request arrives. An abort that meets
+``CPL_POP`` with their handshakes at the same offset from a post meet that post
+only if the abort spares a job whose metadata ends as the request arrives. An abort that meets
 the clear or the prefix walk stops it, and the next job clears again from its
 first row.
