@@ -595,5 +595,7 @@ Where requests meet
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
    * - paged build: ``ABORT`` while the job waits for a page
      - the waiting write is never issued, ``STATUS`` bit 1 and ``EVENTS`` bit 5 stop being set, and ``ABORTED`` is posted
+   * - paged build: an abort within 32 cycles after the handshake of a ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` that puts a usable page at the head of the ring while the job waits
+     - the order is free, so the job may have taken that page, possibly without writing it, and ``PAGE_COUNT`` after the completion tells you whether it did
    * - ``ABORT`` while the job is already ending after an error response
      - the error code is posted
