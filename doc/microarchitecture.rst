@@ -87,6 +87,15 @@ sees the abort in the cycle of the handshake. From then on:
 - hash, hist, fill and meta drop their inputs, empty their queues and pipelines
   and clear their valid, pending, held and non-empty bits.
 
+A unit that sees ``abort_i`` in the cycle of ``phase_start_i`` does not start
+the phase. An ``ABORT`` can arrive in the first cycle of any phase, and rd would
+otherwise issue the first read of a pass after the abort.
+
+rd drops the beats held in its reorder buffer at the abort and frees a slot in
+the cycle its last beat is accepted. Draining the buffer through the rotator
+would take one cycle per beat, up to 240 cycles after the last R beat when the
+oldest burst returns last, and the completion bound would not hold.
+
 Each unit raises ``idle_o`` when it has nothing in flight. ctrl leaves
 ``PHASE_ABORT`` when every unit has been idle for two cycles in a row and posts
 the completion with the error code, or with ``ABORTED`` for an abort from
