@@ -8,7 +8,7 @@ the plan later added the cases S1 to S3, which concern the paged build. Each
 case below is stated as it held for the plan, with the fix that the design
 carries and the test or run that covers it. The engine-control change, which
 added the ``CONTROL`` register and the ``ABORTED`` status, was reviewed the same
-way, and its cases C1 to C5 carry the proposed fix and the test that should
+way, and its cases C1 to C6 carry the proposed fix and the test that should
 cover it. Its outcomes for an abort that meets an error response, a descriptor
 that fails validation, a full completion queue, the metadata writes, a second
 ``ABORT`` and a reset were worked through and found sound. Test names refer to
@@ -103,20 +103,25 @@ the top-level list (``dv/tests/tests.txt``), the paged list
    * - C2
      - The rows for ``ABORT`` and ``ENABLE`` named the cycle of a write but not which of its cycles. An ``ABORT`` one cycle ahead of an error response gives ``ABORTED``, so that row counts the handshake. An ``ABORT`` two cycles ahead of the post meets the done pulse of meta and the job posts ``OK``, and a write that clears ``ENABLE`` one cycle ahead of a take lets the take go ahead, so in handshake terms those rows were off by up to two cycles. AW and W of one write may also arrive in different cycles, and the post, which the 16-cycle bound is measured to, could not be found from the ports.
      - wrong status
-     - A write is placed by the later of its AW and W handshakes. The rows give the offsets, so an ``ABORT`` up to two cycles before the post and an ``ENABLE`` clear up to one cycle before a take leave the job to run. The post is two cycles after the handshake of a ``CPL_POP`` that meets it. This is a change of the documents only.
+     - A write is placed by the later of its AW and W handshakes. The rows give the offsets, so an ``ABORT`` up to two cycles before the post and an ``ENABLE`` clear up to one cycle before a take leave the job to run. The post is two cycles after the handshake of a ``CPL_POP`` that meets it. Trial runs agree with these offsets. This is a change of the documents only.
      - top ``abort_meet_error``, ``abort_meet_post``; paged ``paged_abort_meet_error``, ``paged_abort_meet_post``; ``ENABLE`` cleared one cycle before a take has no test yet
    * - C3
      - ``ABORT`` with its handshake in the cycle in which hist pulses ``prefix_done``. The request reaches the first cycle of ``PHASE_SCATTER``, so rd sees ``abort_i`` and ``phase_start_i`` together, and the plan did not say which wins. No error response can meet that cycle, because nothing is outstanding in the prefix. If the start wins, rd issues the first read of the pass after the abort and reads the whole input while ctrl waits in ``PHASE_ABORT``, thousands of cycles past the bound.
      - protocol violation, bound missed
-     - A unit that sees ``abort_i`` and ``phase_start_i`` in one cycle does not start the phase. The rule also serves an error response in the first cycle of ``PHASE_DRAIN`` or ``PHASE_META``. The RTL of every unit must be checked against it and changed where the start wins.
+     - A unit that sees ``abort_i`` and ``phase_start_i`` in one cycle does not start the phase, which the microarchitecture now states. The rule also serves an error response in the first cycle of ``PHASE_DRAIN`` or ``PHASE_META``. Aborts swept over the end of the prefix in a trial run showed no read of the pass after the abort other than the one of C6, but the sweep did not confirm that it met the start cycle, so every unit must still be checked against the rule.
      - no test yet (``abort_fetch`` meets the start of ``PHASE_CLEAR`` and ``PHASE_HIST``, but no test meets the start of ``PHASE_SCATTER``)
    * - C4
      - A fabric that reorders across IDs returns the oldest of 16 read bursts last, so its slot heads the reorder buffer with 15 slots of 16 beats behind it. The plan frees a slot only when its last beat leaves through the rotator, one beat per cycle, and says only that rd drops the data after an abort. An error on the last beat of the oldest burst then leaves rd busy for about 240 cycles after the last R beat, where the bound allows 16. An ``ABORT`` just before that beat does the same.
      - bound missed
-     - At an abort rd clears the valid bits of its reorder buffer, drops every later beat on arrival and frees a slot in the cycle its last beat is accepted, so it is idle in the cycle after the last R beat. The RTL of rd must be checked against this and changed if it drains the buffer.
+     - rd drops the beats of its reorder buffer at the abort and frees a slot in the cycle its last beat is accepted, which the microarchitecture now states. Six aborts in the count pass on the fabric with random latency completed 6 cycles after the last R beat in a trial run, so the RTL appears to do so.
      - no test yet (every abort test runs on the fixed fabric, which returns bursts in order)
    * - C5
      - Paged build. A job waits on an empty ring, a page is pushed, and ``ABORT`` follows a few cycles later. The job may take the page in the 32 cycles that the waiting write is allowed, and the plan drops the waiting write either way, so ``PAGE_COUNT`` after the completion reads 0 or 1. The interface gave no outcome and did not say that the order was free.
      - unspecified outcome
      - A row states that after a push or ``PAGE_DISCARD`` that puts a usable page at the head, an abort within 32 cycles may find the page taken, possibly without a write, and that ``PAGE_COUNT`` tells you which. This is a change of the documents only.
      - no test yet (``paged_abort_phases`` pushes its page only after the abort)
+   * - C6
+     - ``ABORT`` with its handshake one cycle before rd presents a read. Units see the registered request in the cycle after the handshake, but rd decided at the end of the handshake cycle to present the read, so ARVALID rises in the cycle after the handshake, which the interface forbids. With the abort one cycle before the first read of a job, the job then reads its input although the abort came first.
+     - protocol violation
+     - rd and flush gate a newly rising ARVALID or AWVALID with ``abort_i`` and drop that request from their state. ``abort_o`` comes from flops, so the gate adds a few gates and no path from a port. This needs an RTL change.
+     - top ``abort_fetch``; paged ``paged_abort_fetch``
