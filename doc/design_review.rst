@@ -121,7 +121,7 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - A row states that after a push or ``PAGE_DISCARD`` that puts a usable page at the head, an abort within 32 cycles may find the page taken, possibly without a write, and that ``PAGE_COUNT`` tells you which. This is a change of the documents only.
      - no test yet (``paged_abort_phases`` pushes its page only after the abort)
    * - C6
-     - ``ABORT`` with its handshake one cycle before rd presents a read. Units see the registered request in the cycle after the handshake, but rd issues a read from registered state alone, so its ARVALID for that cycle was set at the end of the handshake cycle and rises after the handshake, which the interface forbids. With the abort one cycle before the first read of a job, the job makes a memory request although the abort came first.
+     - ``ABORT`` with its handshake one cycle before rd presents a read. Units see the registered request in the cycle after the handshake, but rd issues a read from registered state alone, so its ARVALID for that cycle was set at the end of the handshake cycle and rises after the handshake, which the interface forbids. With the abort one cycle before the first read of a job, the job makes a memory request although the abort came first. flush does the same with AWVALID in the drain.
      - protocol violation
      - rd and flush gate a newly rising ARVALID or AWVALID with ``abort_i`` and drop that request from their state. ``abort_o`` comes from flops, so the gate adds a few gates and no path from a port. This needs an RTL change.
-     - top ``abort_fetch``; paged ``paged_abort_fetch``
+     - top ``abort_fetch``, ``abort_phases``; paged ``paged_abort_fetch``
