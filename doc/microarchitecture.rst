@@ -87,9 +87,12 @@ sees the abort in the cycle of the handshake. From then on:
 - hash, hist, fill and meta drop their inputs, empty their queues and pipelines
   and clear their valid, pending, held and non-empty bits.
 
-A unit that sees ``abort_i`` in the cycle of ``phase_start_i`` does not start
-the phase. An ``ABORT`` can arrive in the first cycle of any phase, and rd would
-otherwise issue the first read of a pass after the abort.
+ctrl withholds ``phase_start_o`` in a cycle in which it raises ``abort_o``, so no
+unit starts a phase that an abort meets in its first cycle. An ``ABORT`` can
+arrive in the first cycle of any phase, and rd would otherwise issue the first
+read of a pass after the abort. An error response in the first cycle of a phase
+reaches the units beside the start, and rd and fill check ``abort_i`` on their
+own starts for that case.
 
 rd drops the beats held in its reorder buffer at the abort and frees a slot in
 the cycle its last beat is accepted. Draining the buffer through the rotator

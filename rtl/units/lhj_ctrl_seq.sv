@@ -419,7 +419,9 @@ module lhj_ctrl_seq
   end
 
   assign phase_o = phase_q;
-  assign phase_start_o = phase_start_q;
+  // Withhold the start of a phase that an abort meets in its first cycle, so no
+  // unit starts work that the abort has already cancelled
+  assign phase_start_o = phase_start_q && !abort_o;
   assign abort_o = abort_q || abort_now;
   assign busy_o = busy_q;
   assign cfg_o = cfg_q;
