@@ -123,5 +123,5 @@ the top-level list (``dv/tests/tests.txt``), the paged list
    * - C6
      - ``ABORT`` with its handshake one cycle before rd presents a read. Units see the registered request in the cycle after the handshake, but rd issues a read from registered state alone, so its ARVALID for that cycle was set at the end of the handshake cycle and rises after the handshake, which the interface forbids. With the abort one cycle before the first read of a job, the job makes a memory request although the abort came first. flush does the same with AWVALID in the drain.
      - protocol violation
-     - rd and flush gate a newly rising ARVALID or AWVALID with ``abort_i`` and drop that request from their state. ``abort_o`` comes from flops, so the gate adds a few gates and no path from a port. This needs an RTL change.
+     - The interface now allows a request to be newly presented in the cycle after the handshake and forbids one from the second cycle, in which BVALID of the write is first asserted. The abort stays registered, so no path leads from the AXI4-Lite ports into the request logic of rd and flush. Gating the valids with ``abort_i`` instead was tried and made an abort two cycles before the post turn a clean job into ``ABORTED``. The Errors section was corrected the same way for an error response, where the checker already allowed a request in the cycle of the response.
      - top ``abort_fetch``, ``abort_phases``; paged ``paged_abort_fetch``

@@ -273,10 +273,13 @@ The engine takes a descriptor in a cycle in which ``ENABLE`` is set, the ring
 holds a descriptor and the completion queue has room. The job is running, and
 ``STATUS`` bit 0 is set, from the next cycle to the cycle its completion is
 posted. Writing one to ``CONTROL.ABORT`` ends the job that is running in the
-cycle of the write handshake through the same path as an error response. From
-the cycle after the handshake no ARVALID or AWVALID of the job is newly
-asserted, addresses already presented complete with their W beats, and every
-outstanding R beat and B response is accepted. The job then completes with
+cycle of the write handshake through the same path as an error response. The
+abort is registered before it reaches the read and write managers, so a request
+can still be newly presented in the cycle after the handshake. From the second
+cycle after the handshake, which is the cycle in which BVALID of the write is
+first asserted, no ARVALID or AWVALID of the job is newly asserted. Addresses
+already presented complete with their W beats, and every outstanding R beat and
+B response is accepted. The job then completes with
 status ``ABORTED`` and a tuple count of zero, which sets ``EVENTS`` bit 1, and
 the next descriptor runs as if the aborted job had not been run. A job whose
 descriptor fails validation completes with its validation code even when
@@ -444,8 +447,10 @@ Errors
 ------
 
 A read response other than OKAY aborts the job with ``READ_ERROR``, and a write
-response other than OKAY with ``WRITE_ERROR``. From the cycle that accepts the
-error response, no ARVALID or AWVALID of that job is newly asserted. An ARVALID
+response other than OKAY with ``WRITE_ERROR``. From the cycle after the one
+that accepts the error response, no ARVALID or AWVALID of that job is newly
+asserted. A request decided before the response arrived can still be newly
+presented in the cycle that accepts it. An ARVALID
 or AWVALID already asserted stays asserted until its handshake, and the W beats
 of every accepted AW are sent. Every outstanding R beat and B response is then
 accepted. The completion is posted after the last of them, with the code of the
