@@ -267,7 +267,7 @@ with the first.
      - a timed SLVERR on an R beat in the first quarter of the input, then a timed DECERR on a B response once 50 output writes are issued (the write responses are held for 40 cycles and the error goes out on the first one released). For each, ``ABORT`` is planned 3 cycles before the error to 3 after, with four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later the error code. At least two trials of each kind must meet the error in one cycle.
      - engine control
    * - ``abort_after_error``, ``paged_abort_after_error``
-     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each. Every job must complete with ``READ_ERROR``.
+     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each, and a timed DECERR on a B response, placed as in ``abort_meet_error``, with ``ABORT`` 1, 4 and 64 cycles later. Every job must complete with the error code.
      - engine control
    * - ``abort_meet_post``, ``paged_abort_meet_post``
      - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the post as the last offset that leaves the record. ``ABORT`` is then handed over from 4 cycles before the post to 3 after, and four more times in its cycle. An abort before the post gives ``ABORTED``, and one in its cycle or later leaves the job ``OK``.

@@ -689,17 +689,30 @@ void test_abort_after_error(Harness& h) {
   Kit kit(h);
   expect_build(kit);
   const unsigned lag = write_lag(h);
-  for (long after : {1l, 2l, 4l, 16l, 64l}) {
+  struct Trial {
+    bool on_read;
+    long after;
+  };
+  const std::vector<Trial> trials{{true, 1},  {true, 2},  {true, 4},  {true, 16},
+                                  {true, 64}, {false, 1}, {false, 4}, {false, 64}};
+  for (const Trial& trial : trials) {
     fixed_fabric(h);
-    JobCase a =
-        kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K), format("ABORT %ld cycles after a read error", after));
+    const char* kind = trial.on_read ? "read" : "write";
+    JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
+                            format("ABORT %ld cycles after a %s error", trial.after, kind));
     kit.feed(a);
     const uint64_t beats = input_beats(a.job);
     Plan plan;
     plan.watch_error = true;
-    plan.wait = [&](Probe& probe) { arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, after, lag); };
+    plan.wait = [&](Probe& probe) {
+      if (trial.on_read)
+        arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, trial.after, lag);
+      else
+        arm_write_error(h, probe, trial.after, lag);
+    };
     plan.point = [&](const Flow& f) {
-      if (!h.hbm.timed.fired || !f.error) throw TestFailure("test setup: the read error was never sent");
+      if (!h.hbm.timed.fired || !f.error || f.read_error != trial.on_read)
+        throw TestFailure(format("test setup: the %s error was never sent", kind));
       if (f.abort_handshake <= h.hbm.timed.fired_cycle) throw TestFailure("test setup: the abort came first");
       progress(format("  abort %llu cycles after the error, %s the completion",
                       (unsigned long long)(f.abort_handshake - h.hbm.timed.fired_cycle),
@@ -708,7 +721,8 @@ void test_abort_after_error(Harness& h) {
     };
     run_abort(kit, a, nullptr, plan);
     h.hbm.timed = TimedError{};
-    kit.run_clean("clean job after the error");
+    h.hbm.hold_b = false;
+    kit.run_clean(format("clean job after the %s error", kind));
   }
   report_findings();
 }
@@ -857,7 +871,7 @@ const RegisterTests registration{
     {"abort_invalid", "ABORT during the fetch of descriptors that fail validation", test_abort_invalid},
     {"abort_idle", "ABORT with no job running", test_abort_idle},
     {"abort_meet_error", "ABORT in the cycle of a read or write error response", test_abort_meet_error},
-    {"abort_after_error", "ABORT while a job ends after a read error", test_abort_after_error},
+    {"abort_after_error", "ABORT while a job ends after a read or write error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
     {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
@@ -865,7 +879,8 @@ const RegisterTests registration{
     {"paged_abort_idle", "paged build: ABORT with no job running", test_abort_idle},
     {"paged_abort_meet_error", "paged build: ABORT in the cycle of a read or write error response",
      test_abort_meet_error},
-    {"paged_abort_after_error", "paged build: ABORT while a job ends after a read error", test_abort_after_error},
+    {"paged_abort_after_error", "paged build: ABORT while a job ends after a read or write error",
+     test_abort_after_error},
     {"paged_abort_meet_post", "paged build: ABORT in the cycle of the completion post", test_abort_meet_post},
 };
 
