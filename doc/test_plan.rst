@@ -278,6 +278,9 @@ with the first.
    * - ``enable_clear``, ``paged_enable_clear``
      - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set. A write of ``ABORT`` with ``ENABLE`` clear then ends a running job with ``ABORTED`` and holds the job behind it until ``ENABLE`` is set again.
      - engine control
+   * - ``enable_meet_take``, ``paged_enable_meet_take``
+     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the take as the last offset that the full ring drops. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, and four more times in its cycle. A clear before the take leaves the next descriptor in the ring, and one in its cycle or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
+     - engine control
 
 The remaining tests of the list cover the functional corners.
 

@@ -1,6 +1,8 @@
 // Engine enable
 
 #include <algorithm>
+#include <climits>
+#include <map>
 #include <vector>
 
 #include "control_kit.h"
@@ -191,9 +193,178 @@ void test_enable_clear(Harness& h) {
   kit.check(last, {taken, d.expected.pages_needed});
 }
 
+// Clearing ENABLE in the cycle the engine takes a descriptor
+
+constexpr unsigned kQuietCycles = 100;
+constexpr unsigned kReleaseLead = 48;
+
+// Zero-length jobs, each held on its write responses until the next trial
+class TakeMeeting {
+ public:
+  TakeMeeting(Kit& kit, unsigned lag) : kit_(kit), h_(kit.h), lag_(lag) {}
+
+  lhj::Job queue_job(const std::string& label) {
+    const lhj::Job j = kit_.job(0, LHJ_TUPLE_8, 1);
+    jobs.push_back(kit_.prepare(j, label));
+    return j;
+  }
+
+  // Hand a register write over offset cycles after the last held response of
+  // the running job, then hold the responses of the next job at once
+  void meet(uint32_t addr, uint32_t data, long offset) {
+    h_.set_deadline(h_.cycle() + 20000, "the held zero-length job");
+    unsigned quiet = 0;
+    while (quiet < kQuietCycles) {
+      h_.step();
+      const PortSample& s = h_.sample();
+      const bool settled =
+          h_.hbm.writes_outstanding() > 0 && !h_.checker.aw_without_data() && !h_.hbm.unmatched_w_beats();
+      quiet = s.ar_valid || s.aw_valid || s.w_valid || !settled ? 0 : quiet + 1;
+    }
+    const unsigned held = unsigned(h_.hbm.writes_outstanding());
+    const uint64_t release = h_.cycle() + kReleaseLead;
+    const uint64_t last = release + held - 1;
+    uint64_t handshake = 0, last_seen = 0;
+    {
+      Probe probe(h_, jobs.back().job, kit_.paged);
+      const size_t index = probe.plan(addr, data, uint64_t(long(last) + offset - long(lag_)));
+      unsigned responses = 0;
+      while (!probe.writes_done() || responses < held) {
+        if (h_.cycle() == release) h_.hbm.hold_b = false;
+        h_.step();
+        const PortSample& s = h_.sample();
+        if (s.b_valid && s.b_ready && ++responses == held) {
+          last_seen = h_.cycle() - 1;
+          h_.hbm.hold_b = true;
+        }
+      }
+      handshake = probe.write(index).handshake;
+    }
+    h_.step(200);
+    h_.clear_deadline();
+    if (last_seen != last || long(handshake) - long(last_seen) != offset)
+      throw TestFailure(format("test setup: write handshake at %llu and last response at %llu, planned %llu and %llu",
+                               (unsigned long long)handshake, (unsigned long long)last_seen,
+                               (unsigned long long)(long(last) + offset), (unsigned long long)last));
+  }
+
+  unsigned ring_count() { return h_.read_reg(LHJ_REG_RING_COUNT) & 0x7F; }
+
+  // Pop every record waiting
+  void pop_all() {
+    while (h_.completions_waiting()) {
+      if (popped_ >= jobs.size()) h_.fail("more records than jobs");
+      kit_.pop_expect(jobs[popped_++]);
+    }
+  }
+
+  std::vector<JobCase> jobs;
+
+ private:
+  Kit& kit_;
+  Harness& h_;
+  unsigned lag_;
+  size_t popped_ = 0;
+};
+
+void test_enable_meet_take(Harness& h) {
+  Kit kit(h);
+  expect_named_build(kit);
+  fixed_fabric(h, 40);
+  const unsigned lag = write_lag(h);
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  TakeMeeting m(kit, lag);
+  kit.begin({});
+
+  // Fill the ring behind a held job
+  h.hbm.hold_b = true;
+  h.submit(m.queue_job("first held job"));
+  for (unsigned i = 0; i < kRingDepth; ++i) h.submit(m.queue_job(format("ring job %u", i)));
+  expect_reg(h, LHJ_REG_RING_COUNT, 0x7F, kRingDepth, "RING_COUNT with the ring full");
+
+  // Find the take as the last offset where a submit into the full ring is dropped
+  std::vector<lhj::Job> dropped;
+  std::map<long, bool> drops;
+  for (long offset = -4; offset <= 32; ++offset) {
+    const lhj::Job j = kit.job(0, LHJ_TUPLE_8, 1);
+    const auto words = j.descriptor();
+    for (unsigned word = 0; word < LHJ_DESC_WORDS; ++word) h.write_reg(LHJ_REG_DESC(word), words[word]);
+    h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+    m.meet(LHJ_REG_SUBMIT, 1, offset);
+    const bool drop = (h.read_reg(LHJ_REG_EVENTS) & LHJ_EVENT_SUBMIT_OVERFLOW) != 0;
+    drops[offset] = drop;
+    m.pop_all();
+    if (drop) {
+      dropped.push_back(j);
+      h.submit(m.queue_job(format("refill after the drop at %+ld", offset)));
+    } else {
+      m.jobs.push_back(kit.prepare(j, format("submit into the full ring at %+ld", offset)));
+    }
+  }
+  long take = LONG_MIN;
+  bool accepted = false;
+  std::string line;
+  for (const auto& [offset, drop] : drops) {
+    line += format(" %ld:%c", offset, drop ? '1' : '0');
+    if (drop && accepted) h.fail(format("submit at %+ld dropped after an earlier one was accepted", offset));
+    if (drop) take = offset;
+    accepted = accepted || !drop;
+  }
+  progress(format("submit dropped by the full ring, by offset:%s", line.c_str()));
+  if (take == LONG_MIN || !accepted) throw TestFailure("test setup: the submit sweep found no take");
+  progress(format("[%llu] the take is %ld cycles after the last write response", (unsigned long long)h.cycle(), take));
+
+  // Clear ENABLE around the take, where a clear before it holds the descriptor
+  line.clear();
+  std::string wrong;
+  std::vector<long> offsets;
+  for (long offset = take - 4; offset <= take + 3; ++offset) offsets.push_back(offset);
+  for (unsigned i = 0; i < 4; ++i) offsets.push_back(take);
+  for (long offset : offsets) {
+    const unsigned before = m.ring_count();
+    m.meet(LHJ_REG_CONTROL, 0, offset);
+    const unsigned after = m.ring_count();
+    const bool taken = after + 1 == before;
+    if (after != before && !taken) h.fail(format("RING_COUNT went from %u to %u after one clear", before, after));
+    line += format(" %ld:%s", offset, taken ? "taken" : "held");
+    if (taken != (offset >= take) && wrong.empty())
+      wrong = format("ENABLE cleared %+ld cycles after the last response, with the take at %+ld, %s the descriptor",
+                     offset, take, taken ? "let the engine take" : "held");
+
+    // Check that no further descriptor is taken, then enable again and refill
+    h.step(500);
+    if (m.ring_count() != after)
+      h.fail(format("a descriptor was taken with ENABLE clear after the clear at %+ld", offset));
+    m.pop_all();
+    h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+    h.submit(m.queue_job(format("refill after the clear at %+ld", offset)));
+  }
+  progress(format("next descriptor by offset of the ENABLE clear:%s", line.c_str()));
+  if (!wrong.empty()) h.fail(wrong);
+
+  // Drain and check that no dropped descriptor ran
+  h.hbm.hold_b = false;
+  kit.wait_records(1, 20000, "the drain");
+  for (unsigned quiet = 0; quiet < 4;) {
+    h.step(500);
+    const unsigned waiting = h.completions_waiting();
+    quiet = waiting || m.ring_count() ? 0 : quiet + 1;
+    m.pop_all();
+  }
+  for (const lhj::Job& j : dropped)
+    for (const WriteRecord& w : h.hbm.writes())
+      if (w.addr >= j.meta_addr && w.addr < j.meta_addr + j.meta_bytes())
+        h.fail(format("dropped descriptor with tag %u wrote its metadata", j.tag));
+  std::vector<uint64_t> pages(m.jobs.size(), 0);
+  kit.check(m.jobs, pages);
+}
+
 const RegisterTests registration{
     {"enable_hold", "descriptors held while ENABLE is clear, then run in order", test_enable_hold},
     {"enable_clear", "ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
+    {"enable_meet_take", "ENABLE cleared in the cycle the engine takes a descriptor", test_enable_meet_take},
+    {"paged_enable_meet_take", "paged build: ENABLE cleared in the cycle the engine takes a descriptor",
+     test_enable_meet_take},
     {"paged_enable_hold", "paged build: descriptors held while ENABLE is clear", test_enable_hold},
     {"paged_enable_clear", "paged build: ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
 };
