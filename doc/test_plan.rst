@@ -275,7 +275,7 @@ with the first.
      - a timed SLVERR on an R beat in the first quarter of the input, then a timed DECERR on a B response once 50 output writes are issued (the write responses are held for 40 cycles and the error goes out on the first one released). For each, ``ABORT`` is planned 3 cycles before the error to 3 after, with four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later the error code. At least two trials of each kind must meet the error in one cycle.
      - engine control
    * - ``abort_after_error``, ``paged_abort_after_error``
-     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each. Every job must complete with ``READ_ERROR``.
+     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each, and a timed DECERR on a B response, placed as in ``abort_meet_error``, with ``ABORT`` 1, 4 and 64 cycles later. Every job must complete with the error code.
      - engine control
    * - ``abort_meet_post``, ``paged_abort_meet_post``
      - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the post as the last offset that leaves the record. ``ABORT`` is then handed over from 4 cycles before the post to 3 after, and four more times in its cycle. An abort before the post gives ``ABORTED``, and one in its cycle or later leaves the job ``OK``.
@@ -285,6 +285,9 @@ with the first.
      - engine control
    * - ``enable_clear``, ``paged_enable_clear``
      - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set. A write of ``ABORT`` with ``ENABLE`` clear then ends a running job with ``ABORTED`` and holds the job behind it until ``ENABLE`` is set again.
+     - engine control
+   * - ``enable_meet_take``, ``paged_enable_meet_take``
+     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the take as the last offset that the full ring drops. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, and four more times in its cycle. A clear before the take leaves the next descriptor in the ring, and one in its cycle or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
      - engine control
 
 The remaining tests of the list cover the functional corners.
