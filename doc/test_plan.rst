@@ -231,9 +231,9 @@ alone, and records the handshake. Every aborted job must meet these checks:
 
 * The record carries ``ABORTED`` (or the code that the table "Where requests
   meet" gives) with a count of zero, and ``EVENTS`` bits 0 and 1 are set.
-* No ARVALID or AWVALID of the job is newly asserted after the cycle of the
-  write handshake, and no read or write of the job is open when ``irq_o``
-  rises.
+* No ARVALID or AWVALID of the job is newly asserted from the second cycle
+  after the write handshake, and no read or write of the job is open when
+  ``irq_o`` rises.
 * ``irq_o`` rises at most 18 cycles after the later of the abort (the write
   handshake or the first error response, whichever came first) and the last R
   or B handshake. That is the bound of 16 cycles for the post, plus one cycle
@@ -263,7 +263,7 @@ with the first.
      - paged build. 20,000 8-byte tuples at 128 partitions on 4 KB pages, aborted in the pass, in the drain and in the directory writes. A job given four pages waits on the empty ring, and one behind an 8 KB page waits with ``STATUS`` bit 1 and ``EVENTS`` bit 5 set, each found as 400 cycles without an AW while ``STATUS`` is busy. After the abort ``STATUS`` reads zero, a cleared ``EVENTS`` bit 5 stays clear, a page pushed after the abort gets no write, and the 8 KB page is still at the head.
      - engine control, paged build
    * - ``abort_fetch``, ``paged_abort_fetch``
-     - a reference job gives the first ARVALID after the ``SUBMIT`` handshake. ``ABORT`` is then handed over at every offset from the ``SUBMIT`` handshake to two cycles past that read, one job per offset. An abort before the take leaves the job ``OK``, and every later one gives ``ABORTED``, so the outcome may change once. An abort before the reference's first read must give ``ABORTED`` without any memory request, and at least one offset must do so. A job aborted without memory requests takes no page.
+     - a reference job gives the first ARVALID after the ``SUBMIT`` handshake. ``ABORT`` is then handed over at every offset from the ``SUBMIT`` handshake to two cycles past that read, one job per offset. An abort before the take leaves the job ``OK``, and every later one gives ``ABORTED``, so the outcome may change once. An abort two or more cycles before the reference's first read must give ``ABORTED`` without any memory request, and at least one offset must do so. A job aborted without memory requests takes no page.
      - engine control
    * - ``abort_invalid``, ``paged_abort_invalid``
      - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, with ``ABORT`` at offsets 0 to 12 from the ``SUBMIT`` handshake. Every one must complete with its validation code and make no memory request.

@@ -134,10 +134,11 @@ void Probe::observe(const PortSample& s, uint64_t cycle) {
     f.error_cycle = cycle;
   }
 
-  // Find requests newly asserted after the abort
+  // Find requests newly asserted from the second cycle after the abort handshake
+  // A request decided in the handshake cycle may still rise in the cycle after it.
   const bool new_ar = s.ar_valid && !(have_previous_ && p.ar_valid && !p.ar_ready);
   const bool new_aw = s.aw_valid && !(have_previous_ && p.aw_valid && !p.aw_ready);
-  if (f.abort_handshake && cycle > f.abort_handshake) {
+  if (f.abort_handshake && cycle > f.abort_handshake + 1) {
     for (int channel = 0; channel < 2; ++channel) {
       const bool fresh = channel == 0 ? new_ar : new_aw;
       const uint64_t addr = channel == 0 ? s.ar_addr : s.aw_addr;

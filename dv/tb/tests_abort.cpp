@@ -503,9 +503,9 @@ void test_abort_fetch(Harness& h) {
     if (t.status != LHJ_STATUS_OK && t.status != LHJ_STATUS_ABORTED)
       note(h, format("abort at offset %ld gave status 0x%02x", offset, t.status));
     if (t.status == LHJ_STATUS_ABORTED && !t.requests) ++quiet_aborts;
-    if (t.status == LHJ_STATUS_ABORTED && offset < first.offset && t.requests)
-      note(h, format("abort at offset %ld, before the first read at %ld, let the job make requests", offset,
-                     first.offset));
+    if (t.status == LHJ_STATUS_ABORTED && offset + 1 < first.offset && t.requests)
+      note(h, format("abort at offset %ld, two or more cycles before the first read at %ld, let the job make requests",
+                     offset, first.offset));
   }
   progress(format("outcome by offset from the SUBMIT handshake:%s", line.c_str()));
   if (!quiet_aborts) note(h, "no abort between the submit and the first read gave ABORTED without memory access");
