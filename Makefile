@@ -117,7 +117,8 @@ synth:
 
 # Apply each one-line fault of the mutant table to a copy and run its tests
 mutants:
-	$(PYTHON) dv/mutants/run.py --binary-target $(SIM_BINARY) --fill-binary-target $(FILL_BINARY)
+	$(PYTHON) dv/mutants/run.py --binary-target $(SIM_BINARY) --fill-binary-target $(FILL_BINARY) \
+	  --paged-binary-target $(SIM_PAGED_BINARY)
 
 format:
 	verible-verilog-format --inplace $(sort $(shell find rtl -name '*.sv'))

@@ -13,6 +13,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 SKIP_LINKS = {"rtl", "build", ".git"}
 
+# Units whose logic differs between the builds, so their mutants also meet the paged list
+PAGED_UNITS = {"ctrl", "hist", "meta", "flush"}
+
 
 def read_table(path):
     with open(path, newline="") as handle:
@@ -63,6 +66,8 @@ def run_mutant(row, options):
     targets = [(options.binary_target, ROOT / options.test_list)]
     if row["unit"] == "fill":
         targets.append((options.fill_binary_target, ROOT / options.fill_test_list))
+    if row["unit"] in PAGED_UNITS:
+        targets.append((options.paged_binary_target, ROOT / options.paged_test_list))
 
     killers = []
     for binary_target, test_list in targets:
@@ -87,8 +92,10 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run, default all")
     parser.add_argument("--binary-target", required=True)
     parser.add_argument("--fill-binary-target", required=True)
+    parser.add_argument("--paged-binary-target", required=True)
     parser.add_argument("--test-list", default="dv/mutants/kill_tests.txt")
     parser.add_argument("--fill-test-list", default="dv/mutants/fill_kill_tests.txt")
+    parser.add_argument("--paged-test-list", default="dv/mutants/paged_kill_tests.txt")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     parser.add_argument("--test-jobs", type=int, default=4)
     options = parser.parse_args()
