@@ -14,7 +14,7 @@ TB_CFLAGS := -std=c++17 $(TB_INCLUDES)
 TB_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj.f 2>/dev/null)
 
-TB_VERILATOR_FLAGS := --cc --exe --build -j 0 --top-module lhj_top -f rtl/lhj.f \
+TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module lhj_top -f rtl/lhj.f \
 	--assert --x-assign unique --x-initial unique -O3 $(TB_OPT_FLAGS) \
 	-CFLAGS "$(TB_CFLAGS)"
 

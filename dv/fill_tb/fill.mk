@@ -7,7 +7,7 @@ FILL_TB_SOURCES := $(wildcard dv/fill_tb/*.cpp)
 FILL_TB_HEADERS := $(wildcard dv/fill_tb/*.h)
 FILL_TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj.f 2>/dev/null) rtl/common/lhj_assert.svh
 
-FILL_TB_VERILATOR_FLAGS := --cc --exe --build -j 0 -f rtl/lhj.f --top-module lhj_fill \
+FILL_TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) -f rtl/lhj.f --top-module lhj_fill \
 	--assert --x-assign unique --x-initial unique $(TB_OPT_FLAGS) \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/fill_tb"
 
