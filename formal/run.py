@@ -25,6 +25,7 @@ PROOFS = [
     ("rd_rotate", "formal/lhj_rd_rotate.sby", None),
     ("hash", "formal/lhj_hash.sby", None),
     ("flush_credits", "formal/lhj_flush.sby", None),
+    ("fill_readout", "formal/lhj_fill_readout.sby", None),
 ]
 
 
