@@ -4,5 +4,6 @@ formal/lhj_rd_rotate_props.sv
 formal/lhj_rd_props.sv
 formal/lhj_hash_props.sv
 formal/lhj_flush_props.sv
+formal/lhj_fill_bank_props.sv
 formal/lhj_fill_drain_props.sv
 formal/lhj_fill_readout_props.sv
