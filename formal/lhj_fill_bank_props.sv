@@ -114,8 +114,11 @@ module lhj_fill_bank_props
   // Expect the state as the last write leaves it
   assign current = (e2_valid_q && (e2_index_q == head_index)) ? e2_state_q : shadow_q[head_index];
 
+  // Forget the written rows at a flush, after which the clear writes every row again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      written_q <= '0;
+    end else if (flush_i) begin
       written_q <= '0;
     end else if (state_write_i) begin
       written_q[state_write_index_i] <= 1'b1;
@@ -310,7 +313,7 @@ module lhj_fill_bank_props
           && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1))
           && (quiet || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))));
       FillBankEnvStateWrite_M :
-      assume (!state_write_i || (!busy_o && !state_write_data_i.held
+      assume (!state_write_i || (quiet && !state_write_data_i.held
           && (state_write_data_i.buffer == '0)
           && (state_write_data_i.next_slot == state_write_data_i.line_start)));
       FillBankEnvStateRead_M : assume (!state_read_i || !busy_o);
@@ -362,7 +365,7 @@ module lhj_fill_bank_props
       (32'(ring_shift_i) <= ROW_W) && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1)) && (quiet || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))))
   `LHJ_ASSERT(
       FillBankEnvStateWrite_M,
-      state_write_i |-> !busy_o && !state_write_data_i.held && (state_write_data_i.buffer == '0) && (state_write_data_i.next_slot == state_write_data_i.line_start))
+      state_write_i |-> quiet && !state_write_data_i.held && (state_write_data_i.buffer == '0) && (state_write_data_i.next_slot == state_write_data_i.line_start))
   `LHJ_ASSERT(FillBankEnvStateRead_M, state_read_i |-> !busy_o)
   `LHJ_ASSERT(FillBankEnvReadGrant_M, line_read_i |-> grant_q)
   `LHJ_ASSERT(
