@@ -75,7 +75,7 @@ module lhj_fill_bank_props
   logic first_held;
   logic spill_held;
 
-  // Ring geometry at the last quiet cycle
+  // Ring geometry of the last cycle
   logic [RING_SHIFT_W-1:0] shift_q;
   logic [ROW_W-1:0] mask_q;
   logic quiet;
@@ -159,9 +159,10 @@ module lhj_fill_bank_props
     end
   end
 
-  // Let the ring change only while the bank holds nothing
+  // Tell when the bank holds nothing
   assign quiet = !busy_o && !event_valid_o && (pending_q == '0) && (held_q == '0);
 
+  // Keep the ring geometry a cycle, so that it can change only before the clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_q <= '0;
@@ -311,7 +312,7 @@ module lhj_fill_bank_props
       FillBankEnvRing_M :
       assume ((32'(ring_shift_i) <= ROW_W)
           && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1))
-          && (quiet || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))));
+          && ((written_q == '0) || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))));
       FillBankEnvStateWrite_M :
       assume (!state_write_i || (quiet && !state_write_data_i.held
           && (state_write_data_i.buffer == '0)
@@ -362,7 +363,7 @@ module lhj_fill_bank_props
   `LHJ_ASSERT(FillBankEnvPush_M, push_valid_i != '0 |-> queue_ready && push_legal)
   `LHJ_ASSERT(
       FillBankEnvRing_M,
-      (32'(ring_shift_i) <= ROW_W) && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1)) && (quiet || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))))
+      (32'(ring_shift_i) <= ROW_W) && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1)) && ((written_q == '0) || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))))
   `LHJ_ASSERT(
       FillBankEnvStateWrite_M,
       state_write_i |-> quiet && !state_write_data_i.held && (state_write_data_i.buffer == '0) && (state_write_data_i.next_slot == state_write_data_i.line_start))
