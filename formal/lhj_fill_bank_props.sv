@@ -79,6 +79,7 @@ module lhj_fill_bank_props
   logic [RING_SHIFT_W-1:0] shift_q;
   logic [ROW_W-1:0] mask_q;
   logic quiet;
+  logic ring_change;
 
   // Word accounting
   logic [ROWS-1:0][COUNT_W-1:0] outstanding_q;
@@ -114,11 +115,11 @@ module lhj_fill_bank_props
   // Expect the state as the last write leaves it
   assign current = (e2_valid_q && (e2_index_q == head_index)) ? e2_state_q : shadow_q[head_index];
 
-  // Forget the written rows at a flush, after which the clear writes every row again
+  // Forget the written rows at a flush or a new ring, after which the clear writes every row again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || ring_change) begin
       written_q <= '0;
     end else if (state_write_i) begin
       written_q[state_write_index_i] <= 1'b1;
@@ -161,8 +162,9 @@ module lhj_fill_bank_props
 
   // Tell when the bank holds nothing
   assign quiet = !busy_o && !event_valid_o && (pending_q == '0) && (held_q == '0);
+  assign ring_change = (ring_shift_i != shift_q) || (ring_mask_i != mask_q);
 
-  // Keep the ring geometry a cycle, so that it can change only before the clear
+  // Keep the ring geometry a cycle to see it change
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_q <= '0;
@@ -312,7 +314,7 @@ module lhj_fill_bank_props
       FillBankEnvRing_M :
       assume ((32'(ring_shift_i) <= ROW_W)
           && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1))
-          && ((written_q == '0) || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))));
+          && (quiet || !ring_change));
       FillBankEnvStateWrite_M :
       assume (!state_write_i || (quiet && !state_write_data_i.held
           && (state_write_data_i.buffer == '0)
@@ -363,7 +365,7 @@ module lhj_fill_bank_props
   `LHJ_ASSERT(FillBankEnvPush_M, push_valid_i != '0 |-> queue_ready && push_legal)
   `LHJ_ASSERT(
       FillBankEnvRing_M,
-      (32'(ring_shift_i) <= ROW_W) && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1)) && ((written_q == '0) || ((ring_shift_i == shift_q) && (ring_mask_i == mask_q))))
+      (32'(ring_shift_i) <= ROW_W) && (ring_mask_i == ROW_W'((1 << ring_shift_i) - 1)) && (quiet || !ring_change))
   `LHJ_ASSERT(
       FillBankEnvStateWrite_M,
       state_write_i |-> quiet && !state_write_data_i.held && (state_write_data_i.buffer == '0) && (state_write_data_i.next_slot == state_write_data_i.line_start))
