@@ -330,11 +330,18 @@ module lhj_fill_bank_props
     end
   end
 
-  // Check the state and rows in one proof and the words in another
+  // Check the state, the rows and the words in proofs of their own
 `ifdef LHJ_FILL_BANK_STATE
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       FillStateCurrent_A : assert (!head_ready || !written_q[head_index] || (state == current));
+    end
+  end
+`endif
+
+`ifdef LHJ_FILL_BANK_ROWS
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
       FillNoWritePendingRow_A :
       assert (!e2_valid_q || ((first_columns == '0 || !pending_q[e2_row_q])
           && (spill_columns == '0 || !pending_q[e2_row_next_q])));

@@ -26,6 +26,7 @@ PROOFS = [
     ("hash", "formal/lhj_hash.sby", None),
     ("flush_credits", "formal/lhj_flush.sby", None),
     ("fill_bank_state", "formal/lhj_fill_bank.sby", "state"),
+    ("fill_bank_rows", "formal/lhj_fill_bank.sby", "rows"),
     ("fill_bank_words", "formal/lhj_fill_bank.sby", "words"),
     ("fill_drain_order", "formal/lhj_fill_drain.sby", "order"),
     ("fill_drain_complete", "formal/lhj_fill_drain.sby", "complete"),
