@@ -6,3 +6,6 @@ formal/lhj_hash_props.sv
 formal/lhj_flush_props.sv
 formal/lhj_hist_bank_props.sv
 formal/lhj_ctrl_seq_props.sv
+formal/lhj_fill_bank_props.sv
+formal/lhj_fill_drain_props.sv
+formal/lhj_fill_readout_props.sv

@@ -33,6 +33,12 @@ PROOFS = [
     ("ctrl_seq_contiguous", "formal/lhj_ctrl_seq.sby", "contiguous"),
     ("ctrl_seq_paged", "formal/lhj_ctrl_seq.sby", "paged"),
     ("mutant_m22_equiv", "formal/lhj_ctrl_m22.eqy", "M22"),
+    ("fill_bank_state", "formal/lhj_fill_bank.sby", "state"),
+    ("fill_bank_rows", "formal/lhj_fill_bank.sby", "rows"),
+    ("fill_bank_words", "formal/lhj_fill_bank.sby", "words"),
+    ("fill_drain_order", "formal/lhj_fill_drain.sby", "order"),
+    ("fill_drain_complete", "formal/lhj_fill_drain.sby", "complete"),
+    ("fill_readout", "formal/lhj_fill_readout.sby", None),
 ]
 MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 
