@@ -4,9 +4,10 @@ FORMAL_RUNNER := formal/run.py
 FORMAL_TIMEOUT ?= 1800
 SVA_BIND_FILES := $(shell cat formal/lhj_sva.f)
 
-# Bind the property modules into both simulation builds
+# Bind the property modules into the simulation builds and the fill testbench
 TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
-$(TB_BUILD_DIR)/lhj_tb $(SIM_BINARY): $(SVA_BIND_FILES) formal/lhj_sva.f
+FILL_TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
+$(TB_BUILD_DIR)/lhj_tb $(SIM_BINARY) $(FILL_TB_BUILD_DIR)/lhj_fill_tb: $(SVA_BIND_FILES) formal/lhj_sva.f
 
 .PHONY: formal
 

@@ -175,6 +175,21 @@ module lhj_fill_bank_props
     end
   end
 
+  // Split the write into the line's columns and the spill
+  always_comb begin
+    first_columns = e2_write_q & ~e2_spill_q;
+    spill_columns = e2_spill_q;
+    first_count   = COLUMNS_W'($countones(first_columns));
+    spill_count   = COLUMNS_W'($countones(spill_columns));
+    write_count   = first_count + spill_count;
+    first_column  = '0;
+    for (int column = SLOTS - 1; column >= 0; column--) begin
+      if (first_columns[column]) first_column = SLOT_W'(column);
+    end
+    end_column = SLOT_W'(COLUMNS_W'(first_column) + write_count);
+  end
+
+`ifdef FORMAL
   // Count the words of each partition pushed and not yet written
   always_comb begin
     pushed = '0;
@@ -193,20 +208,6 @@ module lhj_fill_bank_props
     end
   end
 
-  // Split the write into the line's columns and the spill
-  always_comb begin
-    first_columns = e2_write_q & ~e2_spill_q;
-    spill_columns = e2_spill_q;
-    first_count   = COLUMNS_W'($countones(first_columns));
-    spill_count   = COLUMNS_W'($countones(spill_columns));
-    write_count   = first_count + spill_count;
-    first_column  = '0;
-    for (int column = SLOTS - 1; column >= 0; column--) begin
-      if (first_columns[column]) first_column = SLOT_W'(column);
-    end
-    end_column = SLOT_W'(COLUMNS_W'(first_column) + write_count);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
@@ -219,6 +220,64 @@ module lhj_fill_bank_props
       end
     end
   end
+`else
+  logic [LANES-1:0][ROW_W-1:0] lane_index;
+  logic [LANES-1:0][COUNT_W-1:0] lane_words;
+  logic [LANES-1:0][COUNT_W-1:0] lane_total;
+  logic [LANES-1:0] lane_last;
+  logic write_met;
+
+  // Count the words per lane rather than per row, so the simulation does not
+  // step through every row of the bank in every cycle
+  always_comb begin
+    earlier = '0;
+    push_legal = 1'b1;
+    lane_last = '0;
+    write_met = 1'b0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_index[lane] = push_entry_i[lane].part[BANK_W+:ROW_W];
+      lane_words[lane] = push_valid_i[lane] ? COUNT_W'(push_entry_i[lane].last_word) + 1'b1 : '0;
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned other = 0; other < lane; other++) begin
+        if (lane_index[other] == lane_index[lane]) earlier[lane] = earlier[lane] + lane_words[other];
+      end
+      lane_total[lane] = earlier[lane] + lane_words[lane];
+      if (push_valid_i[lane]) begin
+        lane_last[lane] = 1'b1;
+        if ((push_entry_i[lane].part >> PARTITION_BITS_MAX) != '0) push_legal = 1'b0;
+        if (32'(lane_index[lane]) >= (ROWS >> ring_shift_i)) push_legal = 1'b0;
+        if (!written_q[lane_index[lane]]) push_legal = 1'b0;
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned later = lane + 1; later < LANES; later++) begin
+        if (push_valid_i[later] && (lane_index[later] == lane_index[lane])) lane_last[lane] = 1'b0;
+      end
+      if (lane_last[lane] && e2_valid_q && (e2_index_q == lane_index[lane])) write_met = 1'b1;
+    end
+  end
+
+  // Update only the rows that a push or the write touches
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (flush_i) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (lane_last[lane]) begin
+          outstanding_q[lane_index[lane]] <= outstanding_q[lane_index[lane]] + lane_total[lane]
+              - ((e2_valid_q && (e2_index_q == lane_index[lane])) ? COUNT_W'(write_count) : '0);
+        end
+      end
+      if (e2_valid_q && !write_met) begin
+        outstanding_q[e2_index_q] <= outstanding_q[e2_index_q] - COUNT_W'(write_count);
+      end
+    end
+  end
+`endif
+
 
   always_ff @(posedge clk_i) begin
     if (state_write_i) end_q[state_write_index_i] <= state_write_data_i.next_slot;

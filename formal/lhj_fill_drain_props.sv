@@ -69,12 +69,16 @@ module lhj_fill_drain_props
   assign key  = {part, !found_head};
 
   // Mark the partitions that the job's bits reach
+`ifdef FORMAL
   always_comb begin
     bits_mask = '0;
     for (int unsigned index = 0; index < PARTS; index++) begin
       bits_mask[index] = (index >> part_bits_i) == 0;
     end
   end
+`else
+  assign bits_mask = ~({PARTS{1'b1}} << (32'd1 << part_bits_i));
+`endif
 
 `ifdef FORMAL
   logic [PART_INDEX_W-1:0] watch_choice_q;
@@ -83,12 +87,6 @@ module lhj_fill_drain_props
   always_ff @(posedge clk_i) watch_choice_q <= watch_choice_q;
 
   assign watch_part[0] = watch_choice_q;
-`else
-  always_comb begin
-    for (int unsigned watcher = 0; watcher < WATCHERS; watcher++) begin
-      watch_part[watcher] = PART_INDEX_W'(watcher);
-    end
-  end
 `endif
 
   // Follow each drain
@@ -114,6 +112,7 @@ module lhj_fill_drain_props
     end
   end
 
+`ifdef FORMAL
   // Record what each drain owes the watched partitions and what it has issued
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,6 +162,38 @@ module lhj_fill_drain_props
       end
     end
   end
+
+`else
+  // Follow every partition with vector operations, so the check costs the
+  // simulation a few words per cycle rather than a loop over the partitions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_held_q <= '0;
+      expected_partial_q <= '0;
+      issued_held_q <= '0;
+      issued_partial_q <= '0;
+    end else if (flush_i) begin
+      issued_held_q <= '0;
+      issued_partial_q <= '0;
+    end else if (start_i) begin
+      expected_held_q <= held_i;
+      expected_partial_q <= nonempty_i;
+      issued_held_q <= '0;
+      issued_partial_q <= '0;
+    end else if (fire) begin
+      if (found_head) issued_held_q[part] <= 1'b1;
+      else issued_partial_q[part] <= 1'b1;
+    end
+  end
+
+  // Compare the partitions with the lines issued
+  // A held bit may fall once its head has left the drain.
+  assign env_stable = (nonempty_i == expected_partial_q) && ((held_i & ~expected_held_q) == '0)
+      && ((~held_i & expected_held_q & ~issued_held_q) == '0);
+  assign fire_expected = !fire || (found_head ? expected_held_q[part] : expected_partial_q[part]);
+  assign fire_once = !fire || !(found_head ? issued_held_q[part] : issued_partial_q[part]);
+  assign complete = (issued_held_q == expected_held_q) && (issued_partial_q == expected_partial_q);
+`endif
 
 `ifdef FORMAL
   logic started_q = 1'b0;
