@@ -69,9 +69,11 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
   HbmDrive out;
   const bool pressure = config.backpressure;
   const bool w_room = w_buffer_.size() < config.write_buffer_beats;
-  out.ar_ready = !pressure || roll(config.ready_probability);
-  out.aw_ready = !pressure || roll(config.ready_probability);
-  out.w_ready = w_room && (!pressure || roll(config.ready_probability));
+  auto throttled = [&](unsigned channel) { return pressure && (config.channels & channel); };
+  auto gap = [&](unsigned channel) { return config.gaps && (config.channels & channel); };
+  out.ar_ready = !throttled(kChannelAr) || roll(config.ready_probability);
+  out.aw_ready = !throttled(kChannelAw) || roll(config.ready_probability);
+  out.w_ready = w_room && (!throttled(kChannelW) || roll(config.ready_probability));
 
   // Pick a read burst
   read_selected_ = read_active_;
@@ -88,7 +90,7 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
       }
     }
   }
-  if (read_selected_ >= 0 && !(config.gaps && roll(config.gap_probability))) {
+  if (read_selected_ >= 0 && !(gap(kChannelR) && roll(config.gap_probability))) {
     const ReadBurst& burst = read_queues_[read_selected_].front();
     const uint64_t beat_addr = burst.addr + uint64_t(burst.beat) * kBeatBytes;
     out.r_valid = true;
@@ -118,7 +120,7 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
       b_selected_ = int(id);
     }
   }
-  if (b_selected_ >= 0 && config.gaps && roll(config.gap_probability)) b_selected_ = -1;
+  if (b_selected_ >= 0 && gap(kChannelB) && roll(config.gap_probability)) b_selected_ = -1;
   if (hold_b) b_selected_ = -1;
   if (b_selected_ >= 0) {
     out.b_valid = true;

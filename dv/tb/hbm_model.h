@@ -45,6 +45,15 @@ struct TimedError {
   uint64_t fired_cycle = 0;
 };
 
+// Channels that backpressure and gaps act on
+constexpr unsigned kChannelAr = 1u << 0;
+constexpr unsigned kChannelAw = 1u << 1;
+constexpr unsigned kChannelW = 1u << 2;
+constexpr unsigned kChannelR = 1u << 3;
+constexpr unsigned kChannelB = 1u << 4;
+constexpr unsigned kChannelsAll = kChannelAr | kChannelAw | kChannelW | kChannelR | kChannelB;
+constexpr unsigned kChannelsWrite = kChannelAw | kChannelW;
+
 struct HbmConfig {
   bool fixed_latency = false;
   unsigned fixed_cycles = 120;
@@ -55,6 +64,7 @@ struct HbmConfig {
   bool gaps = false;
   double gap_probability = 0.25;
   bool interleave_reads = false;
+  unsigned channels = kChannelsAll;
   unsigned write_buffer_beats = 512;
   std::vector<AddressRange> mapped;
   std::vector<ErrorRule> errors;
