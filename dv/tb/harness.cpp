@@ -2,6 +2,8 @@
 
 #include "harness.h"
 
+#include <cstdlib>
+
 #include "Vlhj_top.h"
 #include "lhj_regs.h"
 #include "verilated.h"
@@ -13,6 +15,8 @@ constexpr unsigned kLiteTimeout = 2000;
 Harness::Harness(int argc, char** argv, const std::string& test_name, uint64_t test_seed)
     : test(test_name), seed(test_seed), rng(test_seed), hbm(memory, test_seed), context_(new VerilatedContext) {
   context_->commandArgs(argc, argv);
+  for (int i = 1; i < argc; ++i)
+    if (argv[i][0] == '+') plusargs_.push_back(argv[i]);
   top_.reset(new Vlhj_top(context_.get()));
   top_->clk_i = 0;
   apply_inputs(HbmDrive{});
@@ -29,6 +33,13 @@ Harness::~Harness() { top_->final(); }
 
 void Harness::fail(const std::string& what) const {
   throw TestFailure(format("%s at cycle %llu", what.c_str(), (unsigned long long)cycle_));
+}
+
+uint64_t Harness::plusarg(const std::string& name, uint64_t fallback) const {
+  const std::string prefix = "+" + name + "+";
+  for (const std::string& arg : plusargs_)
+    if (arg.compare(0, prefix.size(), prefix) == 0) return std::strtoull(arg.c_str() + prefix.size(), nullptr, 0);
+  return fallback;
 }
 
 void Harness::set_deadline(uint64_t cycle, const std::string& what) {

@@ -7,6 +7,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "hbm_model.h"
 #include "lhj_model.h"
@@ -42,6 +43,9 @@ class Harness {
   // Set CONTROL.ENABLE ahead of the first submit after each reset
   bool auto_enable = true;
 
+  // Number given by a plusarg +name+N, or fallback when absent
+  uint64_t plusarg(const std::string& name, uint64_t fallback) const;
+
   // Test hook called every cycle with the sample, after the checker and the fabric model
   std::function<void(const PortSample&, uint64_t)> monitor;
 
@@ -69,6 +73,7 @@ class Harness {
   void apply_inputs(const HbmDrive& drive);
   void read_outputs();
 
+  std::vector<std::string> plusargs_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vlhj_top> top_;
   PortSample sample_{};

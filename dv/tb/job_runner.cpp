@@ -287,7 +287,7 @@ static std::vector<std::pair<uint64_t, unsigned>> pass_bursts(const lhj::Job& j)
   return bursts;
 }
 
-static void check_read_sequence(Harness& h, const JobCase& c) {
+void check_read_sequence(Harness& h, const JobCase& c) {
   const auto pass = pass_bursts(c.job);
   const auto& reads = h.hbm.reads();
   if (reads.size() != 2 * pass.size())

@@ -41,6 +41,9 @@ void run_one(Harness& harness, JobCase& job, const RunOptions& options = RunOpti
 // Written bytes and invariants of jobs that have completed
 void check_jobs(Harness& harness, std::vector<JobCase>& batch);
 
+// Read bursts of a clean job against the two passes over its input
+void check_read_sequence(Harness& harness, const JobCase& job);
+
 // Descriptor words with random values in the ignored bits
 std::array<uint32_t, 16> noisy_descriptor(Harness& harness, const lhj::Job& job);
 
