@@ -40,13 +40,17 @@ struct RingMirror {
   uint32_t push_high = 0;
 };
 
-// Write the push registers, skipping PAGE_PUSH_HI when it already holds the upper bits
-inline void write_push(Harness& h, RingMirror& ring, const lhj::RingPage& page) {
+// Write PAGE_PUSH_HI unless it already holds the page's upper address bits
+inline void set_push_high(Harness& h, RingMirror& ring, const lhj::RingPage& page) {
   const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
-  if (high != ring.push_high) {
-    h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
-    ring.push_high = high;
-  }
+  if (high == ring.push_high) return;
+  h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
+  ring.push_high = high;
+}
+
+// Write the push registers without recording the page, as for a push into a full ring
+inline void write_push(Harness& h, RingMirror& ring, const lhj::RingPage& page) {
+  set_push_high(h, ring, page);
   h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
 }
 

@@ -8,6 +8,7 @@
 
 #include "job_runner.h"
 #include "lhj_regs.h"
+#include "paged_ring.h"
 #include "tests.h"
 
 namespace tb {
@@ -24,17 +25,6 @@ constexpr unsigned kResumeCycles = 32;
 constexpr double kZipfRateTarget = 2.0;
 constexpr uint32_t kEventsPaged = LHJ_EVENT_PAGE_LOW | LHJ_EVENT_PAGE_OVERFLOW | LHJ_EVENT_PAGE_MISMATCH;
 
-lhj::ModelOptions paged_options() {
-  lhj::ModelOptions options;
-  options.build = lhj::Build::Paged;
-  options.fill_byte_map = false;
-  return options;
-}
-
-std::string page_text(const lhj::RingPage& page) {
-  return format("%s/%uK", hex(page.addr).c_str(), 4u << page.size_code);
-}
-
 // Test state
 
 struct AwEvent {
@@ -42,18 +32,12 @@ struct AwEvent {
   uint64_t addr;
 };
 
-struct PageRing {
-  std::deque<lhj::RingPage> queued;
-  std::vector<lhj::RingPage> offered;
-  uint32_t push_high = 0;
-};
-
 struct PagedState {
   unsigned next_slot = 0;
   uint16_t next_tag = 1;
   uint64_t high_cursor = kHighPages;
   uint64_t low_cursor = kLowPages;
-  PageRing ring;
+  RingMirror ring;
   std::vector<AwEvent> aw_log;
   size_t bytes_mark = 0;
 };
@@ -120,11 +104,6 @@ void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const c
   if (value != want) h.fail(format("%s reads %s, expected %s", name, hex(value).c_str(), hex(want).c_str()));
 }
 
-void require_paged_build(Harness& h) {
-  const uint32_t info = h.read_reg(LHJ_REG_BUILD_INFO);
-  if (!(info & LHJ_BUILD_INFO_PAGED)) h.fail(format("BUILD_INFO reads %s, not the paged build", hex(info).c_str()));
-}
-
 // Register writes
 
 // Present AW and W together and return the cycle of the later handshake
@@ -152,46 +131,21 @@ uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data) {
   return handshake;
 }
 
-void set_push_high(Harness& h, const lhj::RingPage& page) {
-  const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
-  if (high == state.ring.push_high) return;
-  h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
-  state.ring.push_high = high;
-}
-
-void push_page(Harness& h, const lhj::RingPage& page) {
-  set_push_high(h, page);
-  h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
-  state.ring.queued.push_back(page);
-  state.ring.offered.push_back(page);
-}
-
 uint64_t push_page_timed(Harness& h, const lhj::RingPage& page) {
-  set_push_high(h, page);
+  set_push_high(h, state.ring, page);
   const uint64_t cycle = timed_write(h, LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
   state.ring.queued.push_back(page);
   state.ring.offered.push_back(page);
   return cycle;
 }
 
-lhj::RingPage read_head(Harness& h) {
-  const uint32_t low = h.read_reg(LHJ_REG_PAGE_HEAD_LO);
-  const uint32_t high = h.read_reg(LHJ_REG_PAGE_HEAD_HI);
-  return {(uint64_t(LHJ_PAGE_HEAD_ADDR_HI(high)) << 32) | LHJ_PAGE_HEAD_ADDR_LO(low), LHJ_PAGE_HEAD_SIZE(low)};
-}
-
-unsigned page_count(Harness& h) { return h.read_reg(LHJ_REG_PAGE_COUNT) & LHJ_PAGE_COUNT_MASK; }
-
-// Read the head page, check it is the one expected and discard it
-uint64_t discard_head(Harness& h, const lhj::RingPage& want, bool timed) {
+// Read the head page, check it is the one expected and discard it with a timed write
+uint64_t discard_head_timed(Harness& h, const lhj::RingPage& want) {
   const lhj::RingPage head = read_head(h);
   if (!(head == want))
     h.fail(format("PAGE_HEAD reads %s, expected %s", page_text(head).c_str(), page_text(want).c_str()));
-  const uint64_t cycle = timed ? timed_write(h, LHJ_REG_PAGE_DISCARD, 1) : (h.write_reg(LHJ_REG_PAGE_DISCARD, 1), h.cycle());
-  auto& queued = state.ring.queued;
-  auto it = std::find(queued.begin(), queued.end(), want);
-  if (it == queued.end()) throw TestFailure("test setup: discarded page not in the ring mirror");
-  queued.erase(it);
+  const uint64_t cycle = timed_write(h, LHJ_REG_PAGE_DISCARD, 1);
+  forget_page(state.ring, want);
   return cycle;
 }
 
@@ -262,10 +216,6 @@ struct PagedCase {
   size_t bytes_begin = 0, bytes_end = 0;
 };
 
-std::string describe_paged(const lhj::Job& j) {
-  return describe(j) + format(" page code %u", j.page_code);
-}
-
 [[noreturn]] void job_fail(const PagedCase& c, const std::string& what, uint64_t cycle) {
   throw TestFailure(format("job '%s' (%s): %s at cycle %llu", c.label.c_str(), describe_paged(c.job).c_str(),
                            what.c_str(), (unsigned long long)cycle));
@@ -309,7 +259,7 @@ void feed_ring(Harness& h, Feed& feed) {
   feed.lowest = std::min(feed.lowest, count);
   feed.empty_polls += count == 0;
   while (count < feed.level && !feed.supply.empty()) {
-    push_page(h, feed.supply.front());
+    push_page(h, state.ring, feed.supply.front());
     feed.supply.pop_front();
     ++count;
   }
@@ -459,17 +409,11 @@ uint64_t job_bound(const PagedCase& c) {
 }
 
 void start_batch(Harness& h, std::vector<PagedCase>& batch) {
-  h.hbm.clear_logs();
+  std::vector<lhj::Job> jobs;
+  for (const PagedCase& c : batch) jobs.push_back(c.job);
+  arm_jobs(h, jobs);
   state.bytes_mark = 0;
-  h.checker.read_windows.clear();
-  h.checker.request_valid_cycles = 0;
-  h.checker.error_seen = false;
-  for (const PagedCase& c : batch) {
-    h.checker.read_windows.push_back({c.job.in_addr, c.job.in_addr + c.job.in_bytes()});
-    h.submit(c.job);
-    progress(format("[%llu] submit '%s': %s", (unsigned long long)h.cycle(), c.label.c_str(),
-                    describe_paged(c.job).c_str()));
-  }
+  for (const PagedCase& c : batch) start_paged(h, c.job, c.label);
 }
 
 // Take completions in order, feeding pages, and check each job as it completes.
@@ -529,7 +473,7 @@ void drop_leftovers(Harness& h, unsigned page_code) {
   if (queued.empty() || queued.front().size_code == page_code) return;
   progress(format("[%llu] discarding %zu leftover pages of %uK", (unsigned long long)h.cycle(), queued.size(),
                   4u << queued.front().size_code));
-  while (!queued.empty()) discard_head(h, queued.front(), false);
+  while (!queued.empty()) discard_head(h, state.ring, queued.front());
   state.ring.offered.clear();
 }
 
@@ -551,7 +495,7 @@ PagedCase run_paged(Harness& h, const lhj::Job& j, const std::string& label, Fee
 
 void reset_state(Harness& h) {
   require_paged_build(h);
-  state.ring = PageRing{};
+  state.ring = RingMirror{};
   watch_aw(h);
 }
 
@@ -604,7 +548,7 @@ void test_paged_regs(Harness& h) {
   std::vector<lhj::RingPage> pushed;
   for (unsigned i = 0; i < 6; ++i) {
     const lhj::RingPage page = new_page(h, i % 5);
-    set_push_high(h, page);
+    set_push_high(h, state.ring, page);
     h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code) | (uint32_t(h.rng.next()) & 0xFF8u));
     state.ring.queued.push_back(page);
     pushed.push_back(page);
@@ -622,14 +566,14 @@ void test_paged_regs(Harness& h) {
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, 6, "PAGE_COUNT after a write");
 
   // Discard in order, then once more on the empty ring
-  for (const auto& page : pushed) discard_head(h, page, false);
+  for (const auto& page : pushed) discard_head(h, state.ring, page);
   expect_reg(h, LHJ_REG_PAGE_COUNT, ~0u, 0, "PAGE_COUNT after discarding every page");
   expect_reg(h, LHJ_REG_PAGE_HEAD_LO, ~0u, 0, "PAGE_HEAD_LO after discarding every page");
   h.write_reg(LHJ_REG_PAGE_DISCARD, 1);
   expect_reg(h, LHJ_REG_PAGE_COUNT, ~0u, 0, "PAGE_COUNT after a discard on the empty ring");
   const lhj::RingPage late = new_page(h, 3);
-  push_page(h, late);
-  discard_head(h, late, false);
+  push_page(h, state.ring, late);
+  discard_head(h, state.ring, late);
   expect_reg(h, LHJ_REG_EVENTS, kEventsPaged, 0, "EVENTS bits 3 to 5 after pushes and discards");
   progress(format("[%llu] page registers checked", (unsigned long long)h.cycle()));
 
@@ -673,7 +617,7 @@ void test_paged_refill(Harness& h) {
     if (needed < first + refills + 2) throw TestFailure("test setup: the job needs too few pages");
 
     start_batch(h, batch);
-    for (unsigned i = 0; i < first; ++i) push_page(h, pages[i]);
+    for (unsigned i = 0; i < first; ++i) push_page(h, state.ring, pages[i]);
     uint64_t worst = 0;
     for (unsigned r = 0; r < refills; ++r) {
       wait_stalled(h, 400, job_bound(batch[0]));
@@ -916,11 +860,11 @@ void test_paged_odd_head(Harness& h) {
   const lhj::RingPage first = new_page(h, LHJ_PAGE_16K), second = new_page(h, LHJ_PAGE_64K),
                       middle = new_page(h, LHJ_PAGE_8K);
   const size_t split = 10;
-  push_page(h, first);
-  push_page(h, second);
+  push_page(h, state.ring, first);
+  push_page(h, state.ring, second);
   for (size_t i = 0; i < needed; ++i) {
-    if (i == split) push_page(h, middle);
-    push_page(h, good[i]);
+    if (i == split) push_page(h, state.ring, middle);
+    push_page(h, state.ring, good[i]);
   }
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_PAGE_WAIT, 0, "STATUS bit 1 with no job");
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH, 0, "EVENTS bit 5 with no job");
@@ -934,19 +878,19 @@ void test_paged_odd_head(Harness& h) {
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH, LHJ_EVENT_PAGE_MISMATCH, "EVENTS bit 5 right after a clear");
   h.step(300);
   if (first_aw_into({0, 0}, submitted, kAddressLimit) != 0) h.fail("write issued while the head page has another size");
-  discard_head(h, first, true);
+  discard_head_timed(h, first);
 
   // Wait on the second, then let the job go
   h.step(200);
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_PAGE_WAIT, LHJ_STATUS_PAGE_WAIT, "STATUS bit 1 with the second odd page");
   if (first_aw_into({0, 0}, submitted, kAddressLimit) != 0) h.fail("write issued while the head page has another size");
-  measure_resume(h, good[0], j.page_bytes(), discard_head(h, second, true), "PAGE_DISCARD");
+  measure_resume(h, good[0], j.page_bytes(), discard_head_timed(h, second), "PAGE_DISCARD");
 
   // Wait on the page in the middle of the ring
   wait_until(h, [&] { return (h.read_reg(LHJ_REG_STATUS) & LHJ_STATUS_PAGE_WAIT) != 0; }, job_bound(batch[0]),
              "STATUS bit 1 at the page in the middle");
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, unsigned(needed - split + 1), "PAGE_COUNT at the middle page");
-  measure_resume(h, good[split], j.page_bytes(), discard_head(h, middle, true), "PAGE_DISCARD");
+  measure_resume(h, good[split], j.page_bytes(), discard_head_timed(h, middle), "PAGE_DISCARD");
   Feed feed;
   finish_batch(h, batch, feed);
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_PAGE_WAIT, 0, "STATUS bit 1 after the job");
@@ -970,14 +914,14 @@ void test_paged_leftover(Harness& h) {
   fill(h, large);
   std::vector<PagedCase> batch{prepare_paged(h, large, "64K job behind a 4K page")};
   const std::vector<lhj::RingPage> pages = new_pages(h, LHJ_PAGE_64K, batch[0].expected.pages_needed);
-  for (const auto& page : pages) push_page(h, page);
+  for (const auto& page : pages) push_page(h, state.ring, page);
   start_batch(h, batch);
   const uint64_t submitted = h.cycle();
   wait_until(h, [&] { return (h.read_reg(LHJ_REG_STATUS) & LHJ_STATUS_PAGE_WAIT) != 0; }, 20000, "STATUS bit 1");
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH, LHJ_EVENT_PAGE_MISMATCH, "EVENTS bit 5 behind the 4K page");
   h.step(300);
   if (first_aw_into({0, 0}, submitted, kAddressLimit) != 0) h.fail("64K job wrote while a 4K page was at the head");
-  measure_resume(h, pages[0], large.page_bytes(), discard_head(h, leftover, true), "PAGE_DISCARD");
+  measure_resume(h, pages[0], large.page_bytes(), discard_head_timed(h, leftover), "PAGE_DISCARD");
   Feed feed;
   finish_batch(h, batch, feed);
   h.write_reg(LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH);
@@ -1005,7 +949,7 @@ void test_paged_threshold(Harness& h) {
     h.write_reg(LHJ_REG_EVENTS, LHJ_EVENT_PAGE_LOW);
     expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_LOW, LHJ_EVENT_PAGE_LOW,
                format("EVENTS bit 3 right after a clear with %u pages", pages).c_str());
-    push_page(h, new_page(h, LHJ_PAGE_4K));
+    push_page(h, state.ring, new_page(h, LHJ_PAGE_4K));
   }
   watch_irq = false;
   if (irq_low) h.fail(format("irq_o low for %llu cycles while EVENTS bit 3 stayed set", (unsigned long long)irq_low));
@@ -1029,7 +973,7 @@ void test_paged_threshold(Harness& h) {
   if (c.expected.pages_needed < 5)
     throw TestFailure("test setup: the job must leave 3 of at least 8 pages");
   for (const auto& page : new_pages(h, LHJ_PAGE_4K, c.expected.pages_needed + 3 - state.ring.queued.size()))
-    push_page(h, page);
+    push_page(h, state.ring, page);
   h.write_reg(LHJ_REG_PAGE_THRESHOLD, 8);
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_LOW, 0, "EVENTS bit 3 before the job");
   std::vector<PagedCase> batch{c};
@@ -1049,14 +993,14 @@ void test_paged_threshold(Harness& h) {
 void test_paged_overflow(Harness& h) {
   reset_state(h);
   std::vector<lhj::RingPage> pages = new_pages(h, LHJ_PAGE_4K, lhj::kPageRingDepth);
-  for (const auto& page : pages) push_page(h, page);
+  for (const auto& page : pages) push_page(h, state.ring, page);
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, lhj::kPageRingDepth, "PAGE_COUNT with the ring full");
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_OVERFLOW, 0, "EVENTS bit 4 before an overflow");
   h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_PAGE_OVERFLOW);
 
   // Push one page too many
   const lhj::RingPage dropped = new_page(h, LHJ_PAGE_4K);
-  set_push_high(h, dropped);
+  set_push_high(h, state.ring, dropped);
   h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(dropped.addr, dropped.size_code));
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, lhj::kPageRingDepth, "PAGE_COUNT after the dropped push");
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_OVERFLOW, LHJ_EVENT_PAGE_OVERFLOW, "EVENTS bit 4 after the push");
@@ -1070,14 +1014,14 @@ void test_paged_overflow(Harness& h) {
   progress(format("[%llu] push into the full ring dropped", (unsigned long long)h.cycle()));
 
   // Make room for one page, then walk the ring in order
-  discard_head(h, pages[0], false);
+  discard_head(h, state.ring, pages[0]);
   const lhj::RingPage last = new_page(h, LHJ_PAGE_4K);
-  push_page(h, last);
+  push_page(h, state.ring, last);
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, lhj::kPageRingDepth, "PAGE_COUNT after refilling");
   expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_PAGE_OVERFLOW, 0, "EVENTS bit 4 after a push into the refilled slot");
   pages.erase(pages.begin());
   pages.push_back(last);
-  for (const auto& page : pages) discard_head(h, page, false);
+  for (const auto& page : pages) discard_head(h, state.ring, page);
   expect_reg(h, LHJ_REG_PAGE_COUNT, ~0u, 0, "PAGE_COUNT after the walk");
   expect_reg(h, LHJ_REG_PAGE_HEAD_LO, ~0u, 0, "PAGE_HEAD_LO after the walk");
   progress(format("[%llu] walked %zu pages in push order without the dropped one", (unsigned long long)h.cycle(),

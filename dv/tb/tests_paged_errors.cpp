@@ -6,6 +6,7 @@
 
 #include "job_runner.h"
 #include "lhj_regs.h"
+#include "paged_ring.h"
 #include "tests.h"
 
 namespace tb {
@@ -21,24 +22,11 @@ constexpr unsigned kQuietCycles = 400;
 constexpr unsigned kWaitingPages = 4;
 constexpr uint32_t kEventsAll = 0x3F;
 
-lhj::ModelOptions paged_options() {
-  lhj::ModelOptions options;
-  options.build = lhj::Build::Paged;
-  options.fill_byte_map = false;
-  return options;
-}
-
-std::string page_text(const lhj::RingPage& page) {
-  return format("%s/%uK", hex(page.addr).c_str(), 4u << page.size_code);
-}
-
 // Ring mirror and request log
 
 struct State {
-  std::deque<lhj::RingPage> queued;
-  std::vector<lhj::RingPage> offered;
+  RingMirror ring;
   uint64_t next_page = kPageBase;
-  uint32_t push_high = 0;
   unsigned next_slot = 0;
   uint16_t next_tag = 1;
   std::vector<uint64_t> aw_cycles;
@@ -70,35 +58,11 @@ lhj::RingPage new_page(unsigned code) {
   return page;
 }
 
-void push_page(Harness& h, const lhj::RingPage& page) {
-  const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
-  if (high != state.push_high) {
-    h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
-    state.push_high = high;
-  }
-  h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
-  if (state.queued.size() < lhj::kPageRingDepth) {
-    state.queued.push_back(page);
-    state.offered.push_back(page);
-  }
-}
-
-lhj::RingPage read_head(Harness& h) {
-  const uint32_t low = h.read_reg(LHJ_REG_PAGE_HEAD_LO);
-  const uint32_t high = h.read_reg(LHJ_REG_PAGE_HEAD_HI);
-  return {(uint64_t(LHJ_PAGE_HEAD_ADDR_HI(high)) << 32) | LHJ_PAGE_HEAD_ADDR_LO(low), LHJ_PAGE_HEAD_SIZE(low)};
-}
-
+// Discard the page at the head of the mirror
 void discard_head(Harness& h) {
-  if (state.queued.empty()) throw TestFailure("test setup: discard from an empty ring mirror");
-  const lhj::RingPage head = read_head(h);
-  if (!(head == state.queued.front()))
-    h.fail(format("PAGE_HEAD reads %s, expected %s", page_text(head).c_str(), page_text(state.queued.front()).c_str()));
-  h.write_reg(LHJ_REG_PAGE_DISCARD, 1);
-  state.queued.pop_front();
+  if (state.ring.queued.empty()) throw TestFailure("test setup: discard from an empty ring mirror");
+  discard_head(h, state.ring, state.ring.queued.front());
 }
-
-unsigned page_count(Harness& h) { return h.read_reg(LHJ_REG_PAGE_COUNT) & LHJ_PAGE_COUNT_MASK; }
 
 void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name) {
   const uint32_t value = h.read_reg(addr) & mask;
@@ -140,13 +104,9 @@ struct Run {
 Run submit_job(Harness& h, const lhj::Job& j, const std::string& label) {
   Run run{j, label, lhj::run_model(j, h.memory, kPartitionBitsMax, paged_options())};
   if (run.expected.status != LHJ_STATUS_OK) throw TestFailure("test setup: the model rejects '" + label + "'");
-  h.hbm.clear_logs();
-  h.checker.read_windows = {{j.in_addr, j.in_addr + j.in_bytes()}};
-  h.checker.error_seen = false;
-  h.checker.request_valid_cycles = 0;
-  h.submit(j);
-  progress(format("[%llu] submit '%s': %s page code %u, %llu pages in the model", (unsigned long long)h.cycle(),
-                  label.c_str(), describe(j).c_str(), j.page_code, (unsigned long long)run.expected.pages_needed));
+  arm_jobs(h, {j});
+  start_paged(h, j, label);
+  progress(format("  %llu pages in the model", (unsigned long long)run.expected.pages_needed));
   return run;
 }
 
@@ -188,13 +148,13 @@ void check_clean(Harness& h, const Run& run, const Completion& record) {
     run_fail(h, run, format("completion tag %u status 0x%02x count %u, expected tag %u status 0x00 count %u",
                             record.tag, record.status, record.count, run.job.tag, run.job.length));
   const unsigned count = page_count(h);
-  if (state.queued.size() != count + run.expected.pages_needed)
+  if (state.ring.queued.size() != count + run.expected.pages_needed)
     run_fail(h, run, format("PAGE_COUNT %u with %zu pages in the ring and %llu taken in the model", count,
-                            state.queued.size(), (unsigned long long)run.expected.pages_needed));
-  const lhj::PagedCheck check = lhj::check_paged(run.job, run.expected, h.memory, state.offered, written_bytes(h));
+                            state.ring.queued.size(), (unsigned long long)run.expected.pages_needed));
+  const lhj::PagedCheck check = lhj::check_paged(run.job, run.expected, h.memory, state.ring.offered, written_bytes(h));
   report(h, run, check);
-  for (uint64_t i = 0; i < run.expected.pages_needed; ++i) state.queued.pop_front();
-  state.offered.assign(state.queued.begin(), state.queued.end());
+  for (uint64_t i = 0; i < run.expected.pages_needed; ++i) state.ring.queued.pop_front();
+  state.ring.offered.assign(state.ring.queued.begin(), state.ring.queued.end());
   progress(format("  checked '%s': %zu pages, %zu bytes written", run.label.c_str(), check.used.size(),
                   h.hbm.byte_writes().size()));
 }
@@ -207,14 +167,13 @@ void run_clean(Harness& h, const std::string& label) {
   h.hbm.timed = TimedError{};
   const lhj::Job j = make_job(h, 3000, 4, LHJ_PAGE_4K);
   const lhj::Expected expected = lhj::run_model(j, h.memory, kPartitionBitsMax, paged_options());
-  for (uint64_t i = 0; i < expected.pages_needed; ++i) push_page(h, new_page(LHJ_PAGE_4K));
+  for (uint64_t i = 0; i < expected.pages_needed; ++i) push_page(h, state.ring, new_page(LHJ_PAGE_4K));
   const Run run = submit_job(h, j, label);
   check_clean(h, run, await_completion(h, run, job_bound(j)));
 }
 
 void reset_state(Harness& h) {
-  const uint32_t info = h.read_reg(LHJ_REG_BUILD_INFO);
-  if (!(info & LHJ_BUILD_INFO_PAGED)) h.fail(format("BUILD_INFO reads %s, not the paged build", hex(info).c_str()));
+  require_paged_build(h);
   state = State{};
   watch_ports(h);
 }
@@ -232,8 +191,8 @@ void error_while_waiting(Harness& h, bool on_read, uint8_t resp) {
   j.irq = true;
   h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
   state.irq_rise = state.late_response = 0;
-  for (unsigned i = 0; i < kWaitingPages; ++i) push_page(h, new_page(LHJ_PAGE_4K));
-  std::vector<lhj::RingPage> given(state.queued.begin(), state.queued.end());
+  for (unsigned i = 0; i < kWaitingPages; ++i) push_page(h, state.ring, new_page(LHJ_PAGE_4K));
+  std::vector<lhj::RingPage> given(state.ring.queued.begin(), state.ring.queued.end());
   const Run run = submit_job(h, j, format("%s error while waiting for a page", kind));
   if (run.expected.pages_needed <= kWaitingPages) throw TestFailure("test setup: the job fits in the pages given");
 
@@ -287,8 +246,8 @@ void error_while_waiting(Harness& h, bool on_read, uint8_t resp) {
   expect_reg(h, LHJ_REG_PAGE_HEAD_LO, ~0u, 0, "PAGE_HEAD_LO after the abort");
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after the abort");
   report(h, run, lhj::check_paged_bounds(j, given, given.size(), written_bytes(h)));
-  state.queued.clear();
-  state.offered.clear();
+  state.ring.queued.clear();
+  state.ring.offered.clear();
   h.hbm.timed = TimedError{};
 
   // Run a clean job on new pages
@@ -340,30 +299,30 @@ void test_paged_irq_sources(Harness& h) {
   h.write_reg(LHJ_REG_PAGE_THRESHOLD, 2);
   check_source(h, LHJ_EVENT_PAGE_LOW, low);
   clear_held(h, LHJ_EVENT_PAGE_LOW, low);
-  push_page(h, new_page(LHJ_PAGE_4K));
+  push_page(h, state.ring, new_page(LHJ_PAGE_4K));
   clear_held(h, LHJ_EVENT_PAGE_LOW, low);
-  push_page(h, new_page(LHJ_PAGE_4K));
+  push_page(h, state.ring, new_page(LHJ_PAGE_4K));
   clear_gone(h, LHJ_EVENT_PAGE_LOW, low);
 
   // Lower the threshold before emptying the ring
   h.write_reg(LHJ_REG_PAGE_THRESHOLD, 0);
-  while (!state.queued.empty()) discard_head(h);
+  while (!state.ring.queued.empty()) discard_head(h);
   expect_reg(h, LHJ_REG_EVENTS, kEventsAll, 0, "EVENTS after emptying the ring at threshold 0");
 
   // Bit 4 on a push into a full ring
   const char* overflow = "EVENTS bit 4";
-  for (unsigned i = 0; i < lhj::kPageRingDepth; ++i) push_page(h, new_page(LHJ_PAGE_4K));
+  for (unsigned i = 0; i < lhj::kPageRingDepth; ++i) push_page(h, state.ring, new_page(LHJ_PAGE_4K));
   expect_reg(h, LHJ_REG_EVENTS, kEventsAll, 0, "EVENTS with the ring full");
-  push_page(h, new_page(LHJ_PAGE_4K));
+  write_push(h, state.ring, new_page(LHJ_PAGE_4K));
   expect_reg(h, LHJ_REG_PAGE_COUNT, LHJ_PAGE_COUNT_MASK, lhj::kPageRingDepth, "PAGE_COUNT after the dropped push");
   check_source(h, LHJ_EVENT_PAGE_OVERFLOW, overflow);
   clear_gone(h, LHJ_EVENT_PAGE_OVERFLOW, overflow);
-  while (!state.queued.empty()) discard_head(h);
-  state.offered.clear();
+  while (!state.ring.queued.empty()) discard_head(h);
+  state.ring.offered.clear();
 
   // Bit 5 with a 4K page ahead of an 8K job
   const char* mismatch = "EVENTS bit 5";
-  push_page(h, new_page(LHJ_PAGE_4K));
+  push_page(h, state.ring, new_page(LHJ_PAGE_4K));
   const lhj::Job j = make_job(h, 2000, 3, LHJ_PAGE_8K);
   const Run run = submit_job(h, j, "job behind a 4K page");
   h.set_deadline(h.cycle() + 5000, "EVENTS bit 5 after the submit");
@@ -377,13 +336,13 @@ void test_paged_irq_sources(Harness& h) {
 
   // Discard the 4K page and clear with an empty ring
   discard_head(h);
-  state.offered.clear();
+  state.ring.offered.clear();
   h.step(8);
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_PAGE_WAIT, 0, "STATUS bit 1 with the ring empty");
   clear_gone(h, LHJ_EVENT_PAGE_MISMATCH, mismatch);
 
   // Feed the job and check it
-  for (uint64_t i = 0; i < run.expected.pages_needed; ++i) push_page(h, new_page(LHJ_PAGE_8K));
+  for (uint64_t i = 0; i < run.expected.pages_needed; ++i) push_page(h, state.ring, new_page(LHJ_PAGE_8K));
   check_clean(h, run, await_completion(h, run, job_bound(j)));
   expect_reg(h, LHJ_REG_EVENTS, kEventsAll, 0, "EVENTS after the job");
   run_clean(h, "clean job after the interrupt checks");

@@ -7,6 +7,7 @@
 
 #include "job_runner.h"
 #include "lhj_regs.h"
+#include "paged_ring.h"
 #include "tests.h"
 
 namespace tb {
@@ -20,23 +21,11 @@ constexpr uint64_t kPageBase = 0x5000'0000'0000ull;
 constexpr long kLastOffset = 48;
 constexpr unsigned kMeetings = 4;
 
-lhj::ModelOptions paged_options() {
-  lhj::ModelOptions options;
-  options.build = lhj::Build::Paged;
-  options.fill_byte_map = false;
-  return options;
-}
-
-std::string page_text(const lhj::RingPage& page) {
-  return format("%s/%uK", hex(page.addr).c_str(), 4u << page.size_code);
-}
-
-// Ring mirror
+// Ring mirror and page supply
 
 struct Ring {
-  std::deque<lhj::RingPage> queued;
+  RingMirror pages;
   uint64_t next_page = kPageBase;
-  uint32_t push_high = 0;
   unsigned next_slot = 0;
   uint16_t next_tag = 1;
 };
@@ -47,29 +36,6 @@ lhj::RingPage new_page(unsigned code) {
   const lhj::RingPage page{ring.next_page, code};
   ring.next_page += 4096ull << code;
   return page;
-}
-
-void push_page(Harness& h, const lhj::RingPage& page) {
-  const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
-  if (high != ring.push_high) {
-    h.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
-    ring.push_high = high;
-  }
-  h.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
-  ring.queued.push_back(page);
-}
-
-unsigned page_count(Harness& h) { return h.read_reg(LHJ_REG_PAGE_COUNT) & LHJ_PAGE_COUNT_MASK; }
-
-lhj::RingPage read_head(Harness& h) {
-  const uint32_t low = h.read_reg(LHJ_REG_PAGE_HEAD_LO);
-  const uint32_t high = h.read_reg(LHJ_REG_PAGE_HEAD_HI);
-  return {(uint64_t(LHJ_PAGE_HEAD_ADDR_HI(high)) << 32) | LHJ_PAGE_HEAD_ADDR_LO(low), LHJ_PAGE_HEAD_SIZE(low)};
-}
-
-void require_paged_build(Harness& h) {
-  const uint32_t info = h.read_reg(LHJ_REG_BUILD_INFO);
-  if (!(info & LHJ_BUILD_INFO_PAGED)) h.fail(format("BUILD_INFO reads %s, not the paged build", hex(info).c_str()));
 }
 
 lhj::Job make_job(Harness& h, uint32_t length, unsigned code, unsigned bits, unsigned page_code) {
@@ -112,12 +78,11 @@ struct Run {
 Run start_job(Harness& h, const lhj::Job& j, const std::string& label) {
   Run run{j, label, lhj::run_model(j, h.memory, kPartitionBitsMax, paged_options())};
   if (run.expected.status != 0) throw TestFailure(format("test setup: model rejects '%s'", label.c_str()));
+  arm_jobs(h, {j});
   run.bytes_begin = h.hbm.byte_writes().size();
-  h.checker.read_windows.assign(1, {j.in_addr, j.in_addr + j.in_bytes()});
-  h.submit(j);
-  progress(format("[%llu] submit '%s': %u tuples of %uB, %u partitions, %uK pages, %llu pages in the model",
-                  (unsigned long long)h.cycle(), label.c_str(), j.length, j.tuple_bytes(), j.partitions(),
-                  4u << j.page_code, (unsigned long long)run.expected.pages_needed));
+  start_paged(h, j, label);
+  progress(format("  %u partitions, %llu pages in the model", j.partitions(),
+                  (unsigned long long)run.expected.pages_needed));
   return run;
 }
 
@@ -130,7 +95,7 @@ void finish_job(Harness& h, Run& run, std::deque<lhj::RingPage>& supply, uint64_
     if (!supply.empty()) {
       for (unsigned count = page_count(h); count < lhj::kPageRingDepth && !supply.empty(); ++count) {
         run.offered.push_back(supply.front());
-        push_page(h, supply.front());
+        push_page(h, ring.pages, supply.front());
         supply.pop_front();
       }
     }
@@ -153,13 +118,13 @@ void finish_job(Harness& h, Run& run, std::deque<lhj::RingPage>& supply, uint64_
 
   // Check the pages taken against the ring mirror
   const unsigned count = page_count(h);
-  const uint64_t taken = ring.queued.size() - std::min<uint64_t>(count, ring.queued.size());
-  if (count > ring.queued.size() || taken != run.expected.pages_needed)
+  const uint64_t taken = ring.pages.queued.size() - std::min<uint64_t>(count, ring.pages.queued.size());
+  if (count > ring.pages.queued.size() || taken != run.expected.pages_needed)
     h.fail(format("'%s' took %llu pages with PAGE_COUNT %u, model %llu", run.label.c_str(), (unsigned long long)taken,
                   count, (unsigned long long)run.expected.pages_needed));
-  ring.queued.erase(ring.queued.begin(), ring.queued.begin() + taken);
+  ring.pages.queued.erase(ring.pages.queued.begin(), ring.pages.queued.begin() + taken);
   const lhj::RingPage head = read_head(h);
-  const lhj::RingPage want = ring.queued.empty() ? lhj::RingPage{} : ring.queued.front();
+  const lhj::RingPage want = ring.pages.queued.empty() ? lhj::RingPage{} : ring.pages.queued.front();
   if (!(head == want))
     h.fail(format("PAGE_HEAD reads %s after '%s', expected %s", page_text(head).c_str(), run.label.c_str(),
                   page_text(want).c_str()));
@@ -223,10 +188,10 @@ struct MeetTrial {
 MeetTrial discard_trial(Harness& h, long offset, const std::string& label) {
   lhj::Job j = make_job(h, 2000, LHJ_TUPLE_8, 1, LHJ_PAGE_4K);
   write_round_robin(h, j, 1);
-  if (page_count(h) != 0 || !ring.queued.empty()) throw TestFailure("test setup: the ring must start empty");
+  if (page_count(h) != 0 || !ring.pages.queued.empty()) throw TestFailure("test setup: the ring must start empty");
   const lhj::RingPage first = new_page(LHJ_PAGE_4K);
   const lhj::RingPage second = new_page(LHJ_PAGE_4K);
-  for (const auto& page : {first, second}) push_page(h, page);
+  for (const auto& page : {first, second}) push_page(h, ring.pages, page);
   Run run = start_job(h, j, label);
   const uint64_t base = h.cycle();
   if (run.expected.pages_needed < 3) throw TestFailure("test setup: the job needs too few pages");
@@ -248,8 +213,8 @@ MeetTrial discard_trial(Harness& h, long offset, const std::string& label) {
   h.clear_deadline();
 
   // Hand over the rest and check the chains against the kept page
-  if (discard) ring.queued.assign(1, into_first ? first : second);
-  run.offered.assign(ring.queued.begin(), ring.queued.end());
+  if (discard) ring.pages.queued.assign(1, into_first ? first : second);
+  run.offered.assign(ring.pages.queued.begin(), ring.pages.queued.end());
   std::deque<lhj::RingPage> supply;
   for (uint64_t i = run.offered.size(); i < run.expected.pages_needed; ++i) supply.push_back(new_page(LHJ_PAGE_4K));
   finish_job(h, run, supply, 60000);
@@ -315,12 +280,13 @@ void test_paged_meet_discard(Harness& h) {
 // so that every first page closes in the same short window. The ring is
 // filled before the submit, so the first closes are not held up by pushes.
 void close_burst(Harness& h, unsigned bits, unsigned extra_rounds) {
-  for (unsigned i = ring.queued.size(); i < lhj::kPageRingDepth; ++i) push_page(h, new_page(LHJ_PAGE_4K));
+  for (unsigned i = ring.pages.queued.size(); i < lhj::kPageRingDepth; ++i)
+    push_page(h, ring.pages, new_page(LHJ_PAGE_4K));
   lhj::Job j = make_job(h, 0, LHJ_TUPLE_64, bits, LHJ_PAGE_4K);
   j.length = (j.page_tuples() + extra_rounds) * j.partitions();
   write_round_robin(h, j, j.partitions());
   Run run = start_job(h, j, format("%u partitions closing together", j.partitions()));
-  run.offered.assign(ring.queued.begin(), ring.queued.end());
+  run.offered.assign(ring.pages.queued.begin(), ring.pages.queued.end());
   std::deque<lhj::RingPage> supply;
   for (uint64_t i = run.offered.size(); i < run.expected.pages_needed; ++i) supply.push_back(new_page(LHJ_PAGE_4K));
   finish_job(h, run, supply, 40ull * j.length + 100000);
