@@ -302,11 +302,41 @@ void test_paged_close_burst(Harness& h) {
   close_burst(h, 10, 4);
 }
 
+// Write-only backpressure: AWREADY and WREADY are throttled and write
+// responses withheld, while reads run at full rate, so the data of a whole
+// round of closing pages reaches the write channel while it is busy.
+void write_throttle(Harness& h, double ready, double withhold) {
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.backpressure = true;
+  h.hbm.config.gaps = true;
+  h.hbm.config.channels = kChannelsWrite | kChannelB;
+  h.hbm.config.ready_probability = ready;
+  h.hbm.config.gap_probability = withhold;
+}
+
+void test_paged_lines_held(Harness& h) {
+  require_paged_build(h);
+  ring = Ring{};
+  write_throttle(h, 0.3, 0.5);
+  close_burst(h, 10, 4);
+}
+
+void test_paged_close_queue(Harness& h) {
+  require_paged_build(h);
+  ring = Ring{};
+  write_throttle(h, 0.15, 0.75);
+  close_burst(h, 12, 2);
+}
+
 const RegisterTests registration{
     {"paged_meet_discard", "paged build: PAGE_DISCARD in the cycle the job takes the head page",
      test_paged_meet_discard},
     {"paged_close_burst", "paged build: many pages closing together under write backpressure",
      test_paged_close_burst},
+    {"paged_lines_held", "paged build: 1024 pages closing together with only the write channel throttled",
+     test_paged_lines_held},
+    {"paged_close_queue", "paged build: 4096 pages closing together with the write channel throttled hard",
+     test_paged_close_queue},
 };
 
 }  // namespace
