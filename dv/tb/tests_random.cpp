@@ -136,7 +136,14 @@ void break_field(Harness& h, lhj::Job& j) {
       j.hash_mode = true;
       j.hash_const &= ~1ull;
       break;
-    default: j.in_addr = kAddressLimit - j.in_bytes() + 1 + h.rng.below(64); break;
+    default:
+      if (j.in_bytes() > 1) {
+        j.in_addr = kAddressLimit - j.in_bytes() + 1 + h.rng.below(std::min<uint64_t>(j.in_bytes() - 1, 63));
+      } else {
+        j.bits = std::max(j.bits, 3u);
+        j.meta_addr = kAddressLimit - 64;
+      }
+      break;
   }
 }
 
@@ -186,7 +193,7 @@ Draw draw_job(Harness& h) {
   j.hash_const = h.rng.next() | 1;
   j.page_code = unsigned(h.rng.below(5));
   j.in_addr = kInputBase + slot * kSlotStride + h.rng.below(4096);
-  if (h.rng.below(40) == 0) j.in_addr = kAddressLimit - j.in_bytes();
+  if (h.rng.below(40) == 0 && j.length) j.in_addr = kAddressLimit - j.in_bytes();
   j.out_addr = kOutputBase + slot * kSlotStride + 64 * h.rng.below(1024);
   j.meta_addr = kMetaBase + slot * kSlotStride + 64 * h.rng.below(1024);
   j.tag = state.tag++;
@@ -299,8 +306,25 @@ uint64_t job_bound(const Draw& d, uint64_t pages) {
 // Drop pages of another size from the ring ahead of the job
 void drop_leftovers(Harness& h, unsigned page_code) {
   RingMirror& ring = state.ring;
-  if (ring.queued.empty() || ring.queued.front().size_code == page_code) return;
+  const bool other = std::any_of(ring.queued.begin(), ring.queued.end(),
+                                 [&](const lhj::RingPage& page) { return page.size_code != page_code; });
+  if (!other) return;
   while (!ring.queued.empty()) discard_head(h, ring, ring.queued.front());
+}
+
+// Fail a job that has not completed in time, with the state of the block and the fabric
+[[noreturn]] void report_stall(Harness& h, size_t supply) {
+  const uint32_t status = h.read_reg(LHJ_REG_STATUS);
+  std::string pages;
+  if (state.paged)
+    pages = format(", PAGE_COUNT %u, head %s, %zu pages in the mirror, %zu left to push", page_count(h),
+                   page_text(read_head(h)).c_str(), state.ring.queued.size(), supply);
+  const uint64_t last_ar = h.hbm.reads().empty() ? 0 : h.hbm.reads().back().cycle;
+  const uint64_t last_aw = h.hbm.writes().empty() ? 0 : h.hbm.writes().back().aw_cycle;
+  h.fail(format("job not completed in time: STATUS %s%s, %zu reads and %zu writes outstanding, %zu reads and %zu "
+                "writes in all, last AR at %llu, last AW at %llu",
+                hex(status).c_str(), pages.c_str(), h.hbm.reads_outstanding(), h.hbm.writes_outstanding(),
+                h.hbm.reads().size(), h.hbm.writes().size(), (unsigned long long)last_ar, (unsigned long long)last_aw));
 }
 
 // Status the specification gives for what the ports showed
@@ -480,7 +504,8 @@ int run_job(Harness& h, unsigned index, unsigned total) {
     if (valid) drop_leftovers(h, j.page_code);
     state.ring.offered.assign(state.ring.queued.begin(), state.ring.queued.end());
     const uint64_t pages = valid ? c.expected.pages_needed + d.extra_pages : d.extra_pages;
-    for (uint64_t i = 0; i < pages; ++i) supply.push_back(new_page(h, valid ? j.page_code : unsigned(h.rng.below(5))));
+    const unsigned code = valid ? j.page_code : unsigned(h.rng.below(5));
+    for (uint64_t i = 0; i < pages; ++i) supply.push_back(new_page(h, code));
   }
 
   // Arm the checks and submit
@@ -489,8 +514,8 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   h.checker.watch_abort = true;
   state.watch = Watch{};
   Outcome o;
-  const uint64_t bound = job_bound(d, supply.size());
-  h.set_deadline(h.cycle() + bound + 8 * supply.size(), format("random job %u", index + 1));
+  const uint64_t limit = h.cycle() + job_bound(d, supply.size()) + 8 * supply.size();
+  h.set_deadline(limit + 20000, format("random job %u", index + 1));
   if (c.noise)
     h.submit(noisy_descriptor(h, j));
   else
@@ -532,6 +557,7 @@ int run_job(Harness& h, unsigned index, unsigned total) {
       }
     }
     if (h.completions_waiting()) break;
+    if (h.cycle() > limit) report_stall(h, supply.size());
   }
   h.clear_deadline();
   h.hbm.timed.armed = false;
