@@ -17,6 +17,7 @@ void ProtocolChecker::reset() {
   w_beat_ = 0;
   error_seen = false;
   read_error_first = false;
+  cut_name = "the error response";
 }
 
 void ProtocolChecker::fail(uint64_t cycle, const std::string& what) const {
@@ -104,10 +105,10 @@ void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
   if (watch_abort && error_seen && cycle > first_error_cycle) {
     const bool new_ar = s.ar_valid && !(have_previous_ && p.ar_valid && !p.ar_ready);
     const bool new_aw = s.aw_valid && !(have_previous_ && p.aw_valid && !p.aw_ready);
-    if (new_ar) fail(cycle, format("ARVALID newly asserted (%s) after the error response of cycle %llu",
-                                   hex(s.ar_addr).c_str(), (unsigned long long)first_error_cycle));
-    if (new_aw) fail(cycle, format("AWVALID newly asserted (%s) after the error response of cycle %llu",
-                                   hex(s.aw_addr).c_str(), (unsigned long long)first_error_cycle));
+    if (new_ar) fail(cycle, format("ARVALID newly asserted (%s) after %s of cycle %llu", hex(s.ar_addr).c_str(),
+                                   cut_name.c_str(), (unsigned long long)first_error_cycle));
+    if (new_aw) fail(cycle, format("AWVALID newly asserted (%s) after %s of cycle %llu", hex(s.aw_addr).c_str(),
+                                   cut_name.c_str(), (unsigned long long)first_error_cycle));
   }
   if (s.ar_valid || s.aw_valid || s.w_valid) ++request_valid_cycles;
 

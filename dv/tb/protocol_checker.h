@@ -30,6 +30,8 @@ class ProtocolChecker {
   uint64_t first_error_cycle = 0;
   bool error_seen = false;
   bool read_error_first = false;
+  // What set first_error_cycle, for the message of a violation
+  std::string cut_name = "the error response";
 
   // Valid assertions counted while a rejected job is pending
   uint64_t request_valid_cycles = 0;

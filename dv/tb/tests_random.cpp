@@ -512,6 +512,7 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
   arm_jobs(h, {j});
   h.checker.watch_abort = true;
+  h.checker.cut_name = "the error response";
   state.watch = Watch{};
   Outcome o;
   const uint64_t limit = h.cycle() + job_bound(d, supply.size()) + 8 * supply.size();
@@ -551,6 +552,7 @@ int run_job(Harness& h, unsigned index, unsigned total) {
         if (!h.checker.error_seen) {
           h.checker.error_seen = true;
           h.checker.first_error_cycle = o.abort_cycle;
+          h.checker.cut_name = "the ABORT write";
         }
         progress(format("[%llu] ABORT written at cycle %llu", (unsigned long long)h.cycle(),
                         (unsigned long long)o.abort_cycle));
