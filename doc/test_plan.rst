@@ -290,10 +290,101 @@ trial, so a trial that misses its planned cycle fails.
      - ``DiscardMeetsTake_C``
    * - ``paged_close_burst``
      - paged build. 64-byte tuples sent round robin to 1,024 partitions on 4 KB pages, so every partition closes its first page within the same pass, with the ring filled before the submit and every ready held high with a probability of 0.4. The job must complete with the model's count, and its chains, headers and directory must pass ``lhj::check_paged``.
-     - meant for ``LinesHeld_C`` and ``CloseQueueHalf_C``, which it does not reach yet (a listed known issue)
+     - header pile-up with every channel throttled
+   * - ``paged_lines_held``
+     - as ``paged_close_burst`` at 1,024 partitions, with only the write channel throttled. AWREADY and WREADY are high with a probability of 0.3 and half of the ready write responses are withheld, while reads run at full rate.
+     - ``LinesHeld_C``
+   * - ``paged_close_queue``
+     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate.
+     - ``CloseQueueHalf_C``
+
+Constrained-random regression
+-----------------------------
+
+``random`` runs on the contiguous build and ``paged_random`` on the paged
+build. Each draws a run of jobs, one at a time, and draws every job field and
+the fabric afresh for each job:
+
+* partition bits 1 to 12, shift 0 to 63 (three quarters of radix shifts kept
+  inside the key), radix or hash mode with a random odd constant, every tuple
+  size and both key widths, and every page size in the paged build
+* an input address at any byte offset, sometimes ending exactly at 2^48, with
+  random 64-byte aligned output and metadata addresses
+* a length of 0 (3%), 1 to 32 (37%), 33 to 1,032 (30%), 1,000 to 5,999 (23%)
+  or 6,000 to 29,999 tuples (7%)
+* uniform keys, Zipf keys with an exponent of 0.6 to 2.5 (ranks placed at the
+  shift in radix mode), a few hot keys that take 95% of the tuples, or a single
+  key, so that many partitions are empty or skewed
+* one job in 30 with one field broken so that validation rejects it, and one
+  in four submitted with random values in the ignored descriptor bits
+* a fixed latency or a random latency range within 40 to 200 cycles, and
+  backpressure on no channel, on AR, AW, W, R or B alone, on AW and W, on AW, W
+  and B, on AR and R, or on all of them, with a ready probability of 0.3 to 0.9
+  and a gap probability of 0.1 to 0.5, with or without interleaved read data
+* in the paged build, a ring kept full or kept at 1 to 8 pages, so that writes
+  wait for pages, and 0 to 2 spare pages
+
+About one job in six gets a fault at a random cycle within its expected run: a
+read error, a write error, both in one cycle, or a reset. One job in seven
+gets a write of ``CONTROL.ABORT`` (with ``ENABLE`` kept set) at a random cycle,
+a quarter of them within 40 cycles of the submit. The write is made once
+``STATUS`` shows the job busy, with AW and W presented together so that the
+handshake cycle is known.
+
+Every job that completes with ``OK`` is checked byte for byte against the model
+and with the four invariants, and its reads must be the two passes (one pass in
+the paged build, with whole-line headers and the chains checked by
+``lhj::check_paged``). The expected status follows from what the ports showed.
+A job that fails validation must report its code and make no request. A job
+whose first error response is accepted in or before the cycle of the ``ABORT``
+handshake must report that error, read before write in one cycle. A job aborted
+while running must report ``ABORTED`` with a count of zero. ``OK`` is accepted
+instead only when ``irq_o`` shows the completion posted before the abort, or
+within three cycles of it, where the abort may have met the post. Every aborted
+or failed job is then checked for:
+
+* no ARVALID or AWVALID newly asserted after the cut (the error response or the
+  ``ABORT`` handshake)
+* no byte written outside its output and metadata ranges, and no byte twice,
+  or in the paged build outside the pages it took and its directory
+* no R or B handshake after ``irq_o`` rises, and ``irq_o`` rising within 19
+  cycles (16 for the post and 3 for ``EVENTS`` and ``irq_o``) of the later of
+  the cut and the last response
+* ``EVENTS`` bits 0 and 1 as the status and the interrupt request give them
+
+A reset job checks that the block comes back idle with its registers at reset
+values (``PAGE_COUNT`` at 0 in the paged build), makes no request for 300
+cycles and wrote nothing outside the job's ranges. The next job runs on the
+same block and must be clean. The test prints one line per job with all its
+fields, the fabric and the fault, and ends with the number of jobs of each
+outcome. A failure names the job index and the seed.
+
+The job count is 50 by default and is set with ``+jobs+N``. ``+abort+0`` turns
+the ``ABORT`` writes off. The lists run four seeds of 50 jobs with ``ABORT``
+and four without it on each build. A longer run outside CI is, for example::
+
+  build/sim/lhj_tb --test random --seed 1000 +jobs+2000
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``random``
+     - random jobs, fabric, errors, resets and aborts on the contiguous build
+     - every job field, errors, aborts, resets
+   * - ``paged_random``
+     - the same on the paged build, with random page sizes and ring levels
+     - every job field, errors, aborts, resets, paged build
 
 Fabric hooks
 ------------
+
+The fabric model applies backpressure and gaps to the channels that a test
+selects, all five by default. The write-only mode throttles AWREADY and WREADY
+and withholds B, and leaves AR and R at full rate.
 
 The error and reset tests steer the fabric model through two hooks. A monitor
 function is called in every cycle with the port sample, so a test can follow
@@ -389,7 +480,7 @@ hit by the paged list only.
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - none yet, a listed known issue (``paged_close_burst`` is meant for it)
+     - ``paged_lines_held``
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
-     - none yet, a listed known issue (``paged_close_burst`` is meant for it)
+     - ``paged_close_queue``
