@@ -20,7 +20,7 @@ SIM_DIR := build/sim
 SIM_BINARY := $(SIM_DIR)/lhj_tb
 SIM_VERILATE := poppy verilate
 
-$(SIM_BINARY): $(TB_SOURCES) $(RTL_FILES)
+$(SIM_BINARY): $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES)
 	@mkdir -p $(SIM_DIR)
 	@echo "sim: building $@"
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) $(TB_VERILATOR_FLAGS) -Mdir $(SIM_DIR) -o lhj_tb $(TB_SOURCES)
@@ -48,7 +48,7 @@ synth-netlist:
 SIM_PAGED_DIR := build/sim_paged
 SIM_PAGED_BINARY := $(SIM_PAGED_DIR)/lhj_tb
 
-$(SIM_PAGED_BINARY): $(TB_SOURCES) $(RTL_FILES)
+$(SIM_PAGED_BINARY): $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES)
 	@mkdir -p $(SIM_PAGED_DIR)
 	@echo "sim: building $@"
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) $(TB_VERILATOR_FLAGS) $(TB_PAGED_FLAGS) -Mdir $(SIM_PAGED_DIR) -o lhj_tb $(TB_SOURCES)
