@@ -228,40 +228,24 @@ lhj::RingPage PageRing::push_new(unsigned code) {
 }
 
 void PageRing::push(const lhj::RingPage& page) {
-  const uint32_t high = LHJ_PAGE_PUSH_HI(page.addr);
-  if (high != push_high_) {
-    h_.write_reg(LHJ_REG_PAGE_PUSH_HI, high);
-    push_high_ = high;
-  }
-  h_.write_reg(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));
-  if (queued_.size() >= lhj::kPageRingDepth) throw TestFailure("test setup: push into a full page ring");
-  queued_.push_back(page);
-  offered_.push_back(page);
+  if (mirror_.queued.size() >= lhj::kPageRingDepth) throw TestFailure("test setup: push into a full page ring");
+  push_page(h_, mirror_, page);
 }
 
-lhj::RingPage PageRing::head() {
-  const uint32_t low = h_.read_reg(LHJ_REG_PAGE_HEAD_LO);
-  const uint32_t high = h_.read_reg(LHJ_REG_PAGE_HEAD_HI);
-  return {(uint64_t(LHJ_PAGE_HEAD_ADDR_HI(high)) << 32) | LHJ_PAGE_HEAD_ADDR_LO(low), LHJ_PAGE_HEAD_SIZE(low)};
-}
+lhj::RingPage PageRing::head() { return read_head(h_); }
 
 void PageRing::discard_head() {
-  if (queued_.empty()) throw TestFailure("test setup: discard from an empty ring mirror");
-  const lhj::RingPage page = head();
-  if (!(page == queued_.front()))
-    h_.fail(format("PAGE_HEAD reads %s size code %u, expected %s size code %u", hex(page.addr).c_str(), page.size_code,
-                   hex(queued_.front().addr).c_str(), queued_.front().size_code));
-  h_.write_reg(LHJ_REG_PAGE_DISCARD, 1);
-  queued_.pop_front();
-  offered_.assign(queued_.begin(), queued_.end());
+  if (mirror_.queued.empty()) throw TestFailure("test setup: discard from an empty ring mirror");
+  tb::discard_head(h_, mirror_, mirror_.queued.front());
+  mirror_.offered.assign(mirror_.queued.begin(), mirror_.queued.end());
 }
 
-unsigned PageRing::count() { return h_.read_reg(LHJ_REG_PAGE_COUNT) & LHJ_PAGE_COUNT_MASK; }
+unsigned PageRing::count() { return page_count(h_); }
 
 void PageRing::take(uint64_t count) {
-  if (count > queued_.size()) throw TestFailure("test setup: more pages taken than the mirror holds");
-  for (uint64_t i = 0; i < count; ++i) queued_.pop_front();
-  offered_.assign(queued_.begin(), queued_.end());
+  if (count > mirror_.queued.size()) throw TestFailure("test setup: more pages taken than the mirror holds");
+  for (uint64_t i = 0; i < count; ++i) mirror_.queued.pop_front();
+  mirror_.offered.assign(mirror_.queued.begin(), mirror_.queued.end());
 }
 
 // Kit

@@ -11,6 +11,7 @@
 
 #include "harness.h"
 #include "job_runner.h"
+#include "paged_ring.h"
 
 namespace tb {
 
@@ -116,7 +117,7 @@ unsigned write_lag(Harness& h);
 // Free-page ring of the paged build as the testbench sees it
 class PageRing {
  public:
-  explicit PageRing(Harness& h) : h_(h) {}
+  explicit PageRing(Harness& h) : h_(h) { mirror_.push_high = ~0u; }
 
   lhj::RingPage push_new(unsigned code);
   void push(const lhj::RingPage& page);
@@ -125,18 +126,16 @@ class PageRing {
   lhj::RingPage head();
 
   // Pages the ring offered since the last take, oldest first
-  const std::vector<lhj::RingPage>& offered() const { return offered_; }
-  size_t queued() const { return queued_.size(); }
+  const std::vector<lhj::RingPage>& offered() const { return mirror_.offered; }
+  size_t queued() const { return mirror_.queued.size(); }
 
   // Drop the pages a job took from the front of the mirror
   void take(uint64_t count);
 
  private:
   Harness& h_;
-  std::deque<lhj::RingPage> queued_;
-  std::vector<lhj::RingPage> offered_;
+  RingMirror mirror_;
   uint64_t next_page_ = 0x5800'0000'0000ull;
-  uint32_t push_high_ = ~0u;
 };
 
 // Jobs of either build with their model, submission and checks
