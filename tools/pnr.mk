@@ -1,0 +1,53 @@
+# Layout, equivalence and gate-level simulation commands
+
+TOOL_COMMANDS += laypnr eqcheck
+
+# Layout
+# The stock flow runs with the router in place of openroad, and takes the
+# synthesized netlist in place of its own synthesis.
+PNR_ROUTER = $(shell command -v laypnr)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_SOURCE_DIR=$(CURDIR) \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
+
+# Equivalence reference
+# The reference is written from the RTL at the layout size, with the macros as
+# black boxes, so that the checker compares them at their pins.
+PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) --blackbox $(SYNTH_MACROS) \
+  --findings $(PNR_DIR)/$*/eq/in/findings.txt -o $(PNR_DIR)/$*/eq/in/ref.v \
+  $(addprefix -D ,$(SYNTH_DEFINES)) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) \
+  -G PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX) -f $(FILELIST)
+
+# Equivalence job
+# The checker refuses inputs in its own folder, so they lie one folder below.
+# Only exit code 0 is a pass, because a fault can also end without an answer.
+PNR_EQ_BUDGET_S := 3600
+PNR_COMMA := ,
+PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS)))
+PNR_EQ_JOB = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/netlist.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(TOP)'" \
+  "verilog_design2_top: '$(TOP)'" \
+  "liberty_files: [$(PNR_EQ_LIBS)]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk_i']" \
+  "hints: ['in/stages']" \
+  "report_json: 'report.json'" \
+  "budget_wall_s: $(PNR_EQ_BUDGET_S)" \
+  "threads: $(JOBS)"
+PNR_EQ_CMD = cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml 2>&1 | tee eq.log
+
+# Gate-level simulation
+# The platform's cell models and the macro models stand in for the libraries.
+PNR_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+PNR_GLS_VERILATE = poppy verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
+  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O1 \
+  -CFLAGS "$(TB_CFLAGS)"
+
+# Four-state simulation of the netlist from unknown values
+PNR_RESET_SIM = poppy sim -nospecify --timescale 1ns/1ps --top lhj_reset_tb
