@@ -25,6 +25,7 @@ include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/model/model.mk
 include tools/tools.mk
+include tools/pnr.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
@@ -44,7 +45,7 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test mutants synth synth-netlist format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test mutants synth synth-netlist pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
@@ -54,6 +55,7 @@ help:
 	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
 	@echo "make synth        synthesis of the contiguous build for ASAP7 at the slow corner"
 	@echo "make mutants      one-line RTL faults against their tests"
+	@echo "make pnr          layout of both builds at the layout size, with equivalence and netlist tests"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
@@ -108,6 +110,93 @@ synth:
 	@$(MAKE) synth-netlist
 	@echo "synth: summary"
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Layout
+# Both builds are laid out at a reduced partition count from the same RTL and
+# constraints (pnr/README.rst gives the reason for the size). Each build is
+# synthesized by the synth-netlist rule, laid out by the stock flow, proved
+# equal to its RTL, and its netlist runs one top-level test and the reset check.
+PNR_DIR := build/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_PARTITION_BITS_MAX := 12
+PNR_CORES ?= 4
+PNR_STEPS := synth layout figures equivalence gls reset
+PNR_RESULTS = $(PNR_DIR)/$*/flow/results/asap7/$(TOP)/base
+PNR_TEST_contiguous := smoke
+PNR_TEST_paged := paged_regs
+PNR_TEST_LIST_contiguous := dv/tests/tests.txt
+PNR_TEST_LIST_paged := dv/tests/paged_tests.txt
+
+.PHONY: $(addprefix pnr-,$(BUILDS)) $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(BUILDS)))
+
+pnr: $(addprefix pnr-,$(BUILDS))
+	@$(PYTHON) pnr/figures.py $(addprefix $(PNR_DIR)/,$(BUILDS))
+
+# Run the steps of one build in order and time each
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@rm -f $(PNR_DIR)/$*/times.txt
+	@for step in $(PNR_STEPS); do \
+	  echo "pnr: $* build, step $$step"; \
+	  start=$$(date +%s); \
+	  $(MAKE) pnr-$$step-$* || { echo "pnr: $* build failed at step $$step" >&2; exit 1; }; \
+	  echo "$$step $$(( $$(date +%s) - start )) s" >> $(PNR_DIR)/$*/times.txt; \
+	done
+	@echo "pnr: $* build, step times"
+	@cat $(PNR_DIR)/$*/times.txt
+
+# Synthesize at the layout size
+$(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
+	@$(MAKE) synth-netlist SYNTH_DIR=$(PNR_DIR)/$*/synth \
+	  SYNTH_PARAMETERS='BUILD=lhj_pkg::$(BUILD_NAME_$*) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)'
+	@cat $(PNR_DIR)/$*/synth/summary.txt
+
+# Place and route
+$(addprefix pnr-layout-,$(BUILDS)): pnr-layout-%:
+	@rm -rf $(PNR_DIR)/$*/flow
+	@mkdir -p $(PNR_DIR)/$*/flow
+	$(PNR_FLOW) finish > $(PNR_DIR)/$*/flow/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/$*/flow/flow.log >&2; exit 1; }
+
+# Read the layout reports
+$(addprefix pnr-figures-,$(BUILDS)): pnr-figures-%:
+	@$(PYTHON) pnr/figures.py $(PNR_DIR)/$*
+
+# Prove the routed netlist equal to the RTL
+$(addprefix pnr-equivalence-,$(BUILDS)): pnr-equivalence-%:
+	@rm -rf $(PNR_DIR)/$*/eq
+	@mkdir -p $(PNR_DIR)/$*/eq/in
+	@echo "pnr: writing the reference of the $* build"
+	$(PNR_REF_CMD) 2>&1 | tee $(PNR_DIR)/$*/eq/ref.log
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/$*/eq/in/netlist.v
+	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq/in/stages
+	@$(PNR_EQ_JOB) > $(PNR_DIR)/$*/eq/job.yaml
+	@echo "pnr: proving the routed netlist of the $* build"
+	$(PNR_EQ_CMD)
+
+# Run one top-level test on the synthesized netlist
+$(addprefix pnr-gls-,$(BUILDS)): pnr-gls-%:
+	@rm -rf $(PNR_DIR)/$*/gls
+	@mkdir -p $(PNR_DIR)/$*/gls
+	@echo "pnr: building the testbench on the $* netlist"
+	$(PNR_GLS_VERILATE) -Mdir $(PNR_DIR)/$*/gls/obj -o lhj_tb $(PNR_CELL_MODELS) $(SYNTH_MODELS) \
+	  $(PNR_DIR)/$*/synth/$(TOP).v $(TB_SOURCES) > $(PNR_DIR)/$*/gls/build.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/$*/gls/build.log >&2; exit 1; }
+	$(PYTHON) $(TEST_RUNNER) --binary $(PNR_DIR)/$*/gls/obj/lhj_tb --list $(PNR_TEST_LIST_$*) \
+	  --filter '^$(PNR_TEST_$*)$$' --timeout 3600 --log-dir $(PNR_DIR)/$*/gls/logs --jobs $(JOBS) 2>&1 \
+	  | tee $(PNR_DIR)/$*/gls/tests.log
+
+# Start the netlist from unknown values and check the control outputs through reset
+$(addprefix pnr-reset-,$(BUILDS)): pnr-reset-%:
+	@mkdir -p $(PNR_DIR)/$*/reset
+	@echo "pnr: reset check of the $* netlist"
+	$(PNR_RESET_SIM) rtl/pkg/lhj_pkg.sv $(PNR_CELL_MODELS) $(SYNTH_MODELS) $(PNR_DIR)/$*/synth/$(TOP).v \
+	  pnr/lhj_reset_tb.sv 2>&1 | tee $(PNR_DIR)/$*/reset/reset.log
+	@echo "pnr: the same check with the reset left unknown must fail"
+	@if $(PNR_RESET_SIM) rtl/pkg/lhj_pkg.sv $(PNR_CELL_MODELS) $(SYNTH_MODELS) $(PNR_DIR)/$*/synth/$(TOP).v \
+	  pnr/lhj_reset_tb.sv +skip_reset > $(PNR_DIR)/$*/reset/withheld.log 2>&1; then \
+	  echo "pnr: the reset check passed with the reset unknown, so it cannot fail" >&2; exit 1; fi
+	@grep -c 'is unknown' $(PNR_DIR)/$*/reset/withheld.log | sed 's/^/pnr: unknown outputs seen with the reset unknown: /'
 
 # Apply each one-line fault of the mutant table to a copy and run its tests
 mutants:

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+"""Layout figures"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+REPORTS = Path("flow/reports/asap7/lhj_top/base")
+LOGS = Path("flow/logs/asap7/lhj_top/base")
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+COUNT_LINE = re.compile(r"^(cells|macros|routed nets|unrouted nets) (\d+)$")
+AREA_LINE = re.compile(r"^(cell area|macro area|die area) um2 (\d+\.\d+)$")
+CORNER_LINE = re.compile(r"^corner (\S+) (setup|hold)$")
+SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
+DRC_LINE = re.compile(r"^\s*violation type:", re.IGNORECASE)
+ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?\s*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_figures(path):
+    """Read the counts and the worst slack of each corner and check"""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    figures = {}
+    slacks = {}
+    section = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if section is None:
+            match = COUNT_LINE.match(line)
+            if match:
+                figures[match.group(1)] = int(match.group(2))
+                continue
+            match = AREA_LINE.match(line)
+            if match:
+                figures[match.group(1)] = float(match.group(2))
+                continue
+        match = CORNER_LINE.match(line)
+        if match:
+            section = (match.group(1), match.group(2))
+            if section in slacks:
+                raise ReportError(f"{path}:{number}: {section[0]} {section[1]} given twice")
+            slacks[section] = []
+            continue
+        if section is None:
+            raise ReportError(f"{path}:{number}: unparsed line '{line}'")
+
+        # Keep the slack lines of the timing paths
+        if "slack" in line:
+            match = SLACK_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: unparsed slack line '{line}'")
+            slacks[section].append(float(match.group(1)))
+        elif "No paths found" in line:
+            raise ReportError(f"{path}:{number}: no timed path at {section[0]} {section[1]}")
+
+    for name in ("cells", "macros", "routed nets", "unrouted nets", "cell area", "macro area", "die area"):
+        if name not in figures:
+            raise ReportError(f"{path}: no line for {name}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            values = slacks.get((corner, check))
+            if not values:
+                raise ReportError(f"{path}: no {check} slack at corner {corner}")
+            figures[f"{check} {corner}"] = min(values)
+    return figures
+
+
+def read_drc(reports, logs):
+    """Count the router's violations and check the count against its log"""
+    report = reports / "5_route_drc.rpt"
+    if not report.is_file():
+        raise ReportError(f"{report} is missing")
+    count = sum(1 for line in report.read_text().splitlines() if DRC_LINE.match(line))
+
+    log = logs / "5_2_route.log"
+    if not log.is_file():
+        raise ReportError(f"{log} is missing")
+    logged = [int(match.group(1)) for match in map(ROUTE_VIOLATIONS.search, log.read_text().splitlines()) if match]
+    if not logged:
+        raise ReportError(f"{log} gives no violation count")
+    if logged[-1] != count:
+        raise ReportError(f"{report} lists {count} violations, {log} ends with {logged[-1]}")
+    return count
+
+
+def read_times(path):
+    """Read the step times written by the make rule, where there are any"""
+    if not path.is_file():
+        return []
+    return [line.strip() for line in path.read_text().splitlines() if line.strip()]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Print the layout figures of each build")
+    parser.add_argument("builds", nargs="+", type=Path, help="build folders under build/pnr")
+    options = parser.parse_args()
+
+    failures = []
+    for folder in options.builds:
+        name = folder.name
+        print(f"figures: {name} build, reports in {folder / REPORTS}")
+        try:
+            figures = read_figures(folder / REPORTS / "6_figures.rpt")
+            figures["drc"] = read_drc(folder / REPORTS, folder / LOGS)
+        except ReportError as error:
+            print(f"figures: {name}: {error}")
+            failures.append(f"{name}: reports unreadable")
+            continue
+
+        print(f"  cells                 {figures['cells']}")
+        print(f"  macros                {figures['macros']}")
+        print(f"  cell area             {figures['cell area']:.1f} um2")
+        print(f"  macro area            {figures['macro area']:.1f} um2")
+        print(f"  die area              {figures['die area']:.1f} um2")
+        for corner in CORNERS:
+            for check in CHECKS:
+                print(f"  worst {check:5s} slack {corner}  {figures[f'{check} {corner}']:.2f} ps")
+        print(f"  router violations     {figures['drc']}")
+        print(f"  unrouted nets         {figures['unrouted nets']} of {figures['unrouted nets'] + figures['routed nets']}")
+        for line in read_times(folder / "times.txt"):
+            print(f"  time {line}")
+
+        # Check the requirements
+        for corner in CORNERS:
+            for check in CHECKS:
+                if figures[f"{check} {corner}"] < 0:
+                    failures.append(f"{name}: negative {check} slack at {corner}")
+        if figures["drc"]:
+            failures.append(f"{name}: {figures['drc']} router violations")
+        if figures["unrouted nets"]:
+            failures.append(f"{name}: {figures['unrouted nets']} unrouted nets")
+
+    for failure in failures:
+        print(f"figures: FAIL {failure}")
+    if failures:
+        return 1
+    print("figures: every build routed, clean and timed at both corners")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

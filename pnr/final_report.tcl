@@ -1,0 +1,66 @@
+# Layout figures for the report reader
+
+set figures_file $::env(REPORTS_DIR)/6_figures.rpt
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set physical_only [find_physical_only_masters]
+
+# Count cells and their area
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
+
+# Count signal nets that need a wire and have none
+set unrouted 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+
+# Write the counts
+set handle [open $figures_file w]
+puts $handle "cells $cells"
+puts $handle "macros $macros"
+puts $handle [format "cell area um2 %.1f" $cell_area]
+puts $handle [format "macro area um2 %.1f" $macro_area]
+puts $handle [format "die area um2 %.1f" $die_area]
+puts $handle "routed nets $routed"
+puts $handle "unrouted nets $unrouted"
+close $handle
+
+# Append the worst path of each kind at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set handle [open $figures_file a]
+    puts $handle "corner $corner $check"
+    close $handle
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 -digits 2 >> $figures_file
+  }
+}
