@@ -14,10 +14,10 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG
 # Equivalence reference
 # The reference is written from the RTL at the layout size, with the macros as
 # black boxes, so that the checker compares them at their pins.
-PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) --blackbox $(SYNTH_MACROS) \
+PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) $(addprefix --blackbox ,$(SYNTH_MACROS)) \
   --findings $(PNR_DIR)/$*/eq/in/findings.txt -o $(PNR_DIR)/$*/eq/in/ref.v \
   $(addprefix -D ,$(SYNTH_DEFINES)) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) \
-  -G PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX) -f $(FILELIST)
+  -G PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX) -f $(FILELIST) $(SYNTH_MODELS)
 
 # Equivalence job
 # The checker refuses inputs in its own folder, so they lie one folder below.
