@@ -21,14 +21,17 @@ PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) $(addprefix --blackbox ,$(SYNT
 
 # Equivalence job
 # The checker refuses inputs in its own folder, so they lie one folder below.
-# Only exit code 0 is a pass, because a fault can also end without an answer.
+# The macros come from their Liberty files rather than the boxes file, because
+# the synthesis stages name them too and the ladder of stages is left out
+# where they are undefined. Only exit code 0 is a pass, because a fault can
+# also end without an answer.
 PNR_EQ_BUDGET_S := 3600
 PNR_COMMA := ,
-PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS)))
+PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
 PNR_EQ_JOB = printf '%s\n' \
   "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/netlist.v', 'in/ref.v.boxes']" \
+  "  - ['in/ref.v']" \
+  "  - ['in/netlist.v']" \
   "verilog_design1_top: '$(TOP)'" \
   "verilog_design2_top: '$(TOP)'" \
   "liberty_files: [$(PNR_EQ_LIBS)]" \
