@@ -129,21 +129,28 @@ PNR_TEST_LIST_paged := dv/tests/paged_tests.txt
 
 .PHONY: $(addprefix pnr-,$(BUILDS)) $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(BUILDS)))
 
-pnr: $(addprefix pnr-,$(BUILDS))
-	@$(PYTHON) pnr/figures.py $(addprefix $(PNR_DIR)/,$(BUILDS))
+pnr:
+	@status=0; \
+	for build in $(BUILDS); do $(MAKE) pnr-$$build || status=1; done; \
+	$(PYTHON) pnr/figures.py $(addprefix $(PNR_DIR)/,$(BUILDS)) || status=1; \
+	exit $$status
 
-# Run the steps of one build in order and time each
+# Run the steps of one build in order, timing each
+# A step that fails does not stop the later ones, so that every check reports,
+# but the build fails.
 $(addprefix pnr-,$(BUILDS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@rm -f $(PNR_DIR)/$*/times.txt
-	@for step in $(PNR_STEPS); do \
+	@status=0; \
+	for step in $(PNR_STEPS); do \
 	  echo "pnr: $* build, step $$step"; \
 	  start=$$(date +%s); \
-	  $(MAKE) pnr-$$step-$* || { echo "pnr: $* build failed at step $$step" >&2; exit 1; }; \
-	  echo "$$step $$(( $$(date +%s) - start )) s" >> $(PNR_DIR)/$*/times.txt; \
-	done
-	@echo "pnr: $* build, step times"
-	@cat $(PNR_DIR)/$*/times.txt
+	  if $(MAKE) pnr-$$step-$*; then result=pass; else result=FAIL; status=1; fi; \
+	  echo "$$step $$result $$(( $$(date +%s) - start )) s" >> $(PNR_DIR)/$*/times.txt; \
+	done; \
+	echo "pnr: $* build, step results and times"; \
+	cat $(PNR_DIR)/$*/times.txt; \
+	exit $$status
 
 # Synthesize at the layout size
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
