@@ -105,13 +105,25 @@ def main():
     for folder in options.builds:
         name = folder.name
         print(f"figures: {name} build, reports in {folder / REPORTS}")
+        # Read the router's count on its own, so that it is shown for a run that
+        # stopped before the final report
         try:
-            figures = read_figures(folder / REPORTS / "6_figures.rpt")
-            figures["drc"] = read_drc(folder / REPORTS, folder / LOGS)
+            drc = read_drc(folder / REPORTS, folder / LOGS)
         except ReportError as error:
             print(f"figures: {name}: {error}")
+            drc = None
+        try:
+            figures = read_figures(folder / REPORTS / "6_figures.rpt")
+        except ReportError as error:
+            print(f"figures: {name}: {error}")
+            if drc is not None:
+                print(f"  router violations     {drc}")
             failures.append(f"{name}: reports unreadable")
             continue
+        if drc is None:
+            failures.append(f"{name}: router violations unreadable")
+            continue
+        figures["drc"] = drc
 
         print(f"  cells                 {figures['cells']}")
         print(f"  macros                {figures['macros']}")
