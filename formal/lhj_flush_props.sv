@@ -82,6 +82,7 @@ module lhj_flush_props
   localparam int unsigned OWED_MAX = STAGE_DEPTH + 1;
   localparam int unsigned QUEUE_DEPTH = 2 * STAGE_DEPTH;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned WAIT_MAX = STAGE_DEPTH + 1;
   localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
   localparam int unsigned UPPER_HALF = 1;
@@ -181,7 +182,7 @@ module lhj_flush_props
 
   always_comb begin
     two_beats_d = w_pop ? (two_beats_q >> 1) : two_beats_q;
-    if (aw_load) two_beats_d[owed_after_pop] = (aw_halves == 2'b11);
+    if (aw_load) two_beats_d[owed_after_pop[QUEUE_INDEX_W-1:0]] = (aw_halves == 2'b11);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
