@@ -108,7 +108,7 @@ the top-level list (``dv/tests/tests.txt``), the paged list
    * - C3
      - ``ABORT`` with its handshake in the cycle in which hist pulses ``prefix_done``. The request reaches the first cycle of ``PHASE_SCATTER``, so rd sees ``abort_i`` and ``phase_start_i`` together, and the plan did not say which wins. No error response can meet that cycle, because nothing is outstanding in the prefix. If the start wins, rd issues the first read of the pass after the abort and reads the whole input while ctrl waits in ``PHASE_ABORT``, thousands of cycles past the bound.
      - protocol violation, bound missed
-     - A unit that sees ``abort_i`` and ``phase_start_i`` in one cycle does not start the phase, which the microarchitecture now states. The rule also serves an error response in the first cycle of ``PHASE_DRAIN`` or ``PHASE_META``. Aborts swept over the end of the prefix in a trial run showed no read of the pass after the abort other than the one of C6, but the sweep did not confirm that it met the start cycle, so every unit must still be checked against the rule.
+     - ctrl withholds ``phase_start_o`` in any cycle in which it raises ``abort_o``, so no unit sees a phase start together with an abort from ``ABORT``. An error response in the first cycle of ``PHASE_DRAIN`` or ``PHASE_META`` still reaches the units beside the start, and rd and fill check ``abort_i`` on their own starts for it. Aborts swept over the end of the prefix in a trial run showed no read of the pass after the abort other than the one of C6, but the sweep did not confirm that it met the start cycle.
      - no test yet (``abort_fetch`` meets the start of ``PHASE_CLEAR`` and ``PHASE_HIST``, but no test meets the start of ``PHASE_SCATTER``)
    * - C4
      - A fabric that reorders across IDs returns the oldest of 16 read bursts last, so its slot heads the reorder buffer with 15 slots of 16 beats behind it. The plan frees a slot only when its last beat leaves through the rotator, one beat per cycle, and says only that rd drops the data after an abort. An error on the last beat of the oldest burst then leaves rd busy for about 240 cycles after the last R beat, where the bound allows 16. An ``ABORT`` just before that beat does the same.
