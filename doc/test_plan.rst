@@ -440,8 +440,8 @@ fields, the fabric and the fault, and ends with the number of jobs of each
 outcome. A failure names the job index and the seed.
 
 The job count is 50 by default and is set with ``+jobs+N``. ``+abort+0`` turns
-the ``ABORT`` writes off. The lists run four seeds of 50 jobs with ``ABORT``
-and four without it on each build. A longer run outside CI is, for example::
+the ``ABORT`` writes off. The lists run two seeds of 50 jobs with ``ABORT``
+and two without it on each build, 200 jobs in all. A longer run outside CI is, for example::
 
   build/sim/lhj_tb --test random --seed 1000 +jobs+2000
 

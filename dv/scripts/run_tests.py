@@ -113,6 +113,10 @@ def main():
         print(f"0 passed, {len(entries)} failed")
         return 1
 
+    # Start the entries with the longest time limits first, so that a long test
+    # does not end the run alone
+    entries = sorted(entries, key=lambda entry: -entry.timeout)
+
     options.log_dir.mkdir(parents=True, exist_ok=True)
     print(f"running {len(entries)} tests from {options.list.name}, {options.jobs} at a time", flush=True)
 
