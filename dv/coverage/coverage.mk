@@ -44,6 +44,8 @@ $(COVERAGE_BINARY_fill): $(FILL_TB_SOURCES) $(FILL_TB_HEADERS) $(FILL_TB_RTL_SOU
 .PHONY: coverage coverage-report
 
 # Run every list on its coverage binary, then report even if a test failed
+# The long rate measurements (entries marked rate) are left out to keep the run
+# short, so the figures are those of the other entries.
 # A test writes its coverage file only when it passes, so a failed test adds
 # nothing to the figures and still fails the target.
 coverage:
@@ -54,7 +56,7 @@ coverage:
 	  mkdir -p $(COVERAGE_DIR)/data/$(bench); \
 	  echo "coverage: $(COVERAGE_LIST_$(bench)) on $(COVERAGE_BINARY_$(bench))"; \
 	  LHJ_COVERAGE_DIR=$(COVERAGE_DIR)/data/$(bench) $(PYTHON) $(COVERAGE_RUNNER) \
-	    --binary $(COVERAGE_BINARY_$(bench)) --list $(COVERAGE_LIST_$(bench)) \
+	    --binary $(COVERAGE_BINARY_$(bench)) --list $(COVERAGE_LIST_$(bench)) --skip-rate \
 	    --log-dir $(COVERAGE_DIR)/logs/$(bench) --jobs $(JOBS) 2>&1 | tee $(COVERAGE_DIR)/$(bench).log \
 	    || status=1;) \
 	$(MAKE) coverage-report || status=1; \

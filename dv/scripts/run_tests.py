@@ -17,13 +17,14 @@ DEFAULT_TIMEOUT = 900
 
 
 class Entry:
-    def __init__(self, line_number, name, seed, args, known, timeout):
+    def __init__(self, line_number, name, seed, args, known, timeout, rate):
         self.line_number = line_number
         self.name = name
         self.seed = seed
         self.args = args
         self.known = known
         self.timeout = timeout
+        self.rate = rate
 
     @property
     def label(self):
@@ -40,16 +41,19 @@ def parse_list(path, default_timeout):
         if len(words) < 2 or not re.fullmatch(r"\d+", words[1]):
             raise ValueError(f"{path}:{number}: expected 'name seed [options]'")
         known = False
+        rate = False
         timeout = default_timeout
         args = []
         for word in words[2:]:
             if word == "known":
                 known = True
+            elif word == "rate":
+                rate = True
             elif word.startswith("timeout="):
                 timeout = float(word.split("=", 1)[1])
             else:
                 args.append(word)
-        entries.append(Entry(number, words[0], words[1], args, known, timeout))
+        entries.append(Entry(number, words[0], words[1], args, known, timeout, rate))
     return entries
 
 
@@ -90,6 +94,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--log-dir", type=Path, default=ROOT / "build" / "test" / "logs", help="test logs")
     parser.add_argument("--filter", default="", help="run only tests whose name matches this pattern")
+    parser.add_argument("--skip-rate", action="store_true", help="leave out the entries marked rate")
     options = parser.parse_args()
 
     try:
@@ -100,6 +105,11 @@ def main():
         return 1
     if options.filter:
         entries = [entry for entry in entries if re.search(options.filter, entry.name)]
+    if options.skip_rate:
+        skipped = [entry.label for entry in entries if entry.rate]
+        entries = [entry for entry in entries if not entry.rate]
+        if skipped:
+            print(f"run_tests: leaving out {len(skipped)} rate entries: {', '.join(skipped)}", flush=True)
     if not entries:
         print(f"run_tests: no tests in {options.list}", file=sys.stderr)
         print("0 passed, 1 failed")
