@@ -22,8 +22,10 @@ test prints each submit and completion with its cycle, prints its figures, and
 ends with a line that starts with ``PASS`` or ``FAIL``. A failure names the
 job, the seed, the cycle and the first wrong transaction. Each line of
 ``dv/tests/tests.txt`` holds a test name and a seed, optionally followed by
-plusargs, ``known`` or ``timeout=SECONDS``. A test marked ``known`` that fails is
-reported without failing the run.
+plusargs, ``known``, ``rate`` or ``timeout=SECONDS``. A test marked ``known`` that
+fails is reported without failing the run. A test marked ``rate`` is a long
+measurement that the coverage run leaves out. The runner starts the tests with
+the longest time limits first.
 
 Checks on every job
 -------------------
