@@ -375,10 +375,10 @@ trial, so a trial that misses its planned cycle fails.
      - header pile-up with every channel throttled
    * - ``paged_lines_held``
      - as ``paged_close_burst`` at 1,024 partitions, with only the write channel throttled. AWREADY and WREADY are high with a probability of 0.3 and half of the ready write responses are withheld, while reads run at full rate.
-     - ``LinesHeld_C``
+     - meant for ``LinesHeld_C``, which it does not reach
    * - ``paged_close_queue``
-     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate.
-     - ``CloseQueueHalf_C``
+     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and does not reach its cover point, so it is not in the paged list. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
+     - meant for ``CloseQueueHalf_C``, which it does not reach
 
 Constrained-random regression
 -----------------------------
@@ -562,7 +562,7 @@ hit by the paged list only.
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - ``paged_lines_held``
+     - none (``paged_lines_held`` was meant to reach it)
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
-     - ``paged_close_queue``
+     - none (``paged_close_queue`` was meant to reach it)
