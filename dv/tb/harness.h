@@ -84,4 +84,10 @@ class Harness {
   std::string deadline_what_;
 };
 
+// Read a register and compare it under a mask
+void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name);
+
+// Present AW and W together, wait for the response, and return the cycle of the later handshake
+uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data);
+
 }  // namespace tb

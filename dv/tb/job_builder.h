@@ -85,12 +85,6 @@ inline void run_checked(Harness& h, const lhj::Job& j, const std::string& label,
   run_one(h, c, options);
 }
 
-// Read a register and compare it
-inline void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name.c_str(), hex(value).c_str(), hex(want).c_str()));
-}
-
 inline RunOptions busy_fabric(Harness& h) {
   h.hbm.config = HbmConfig{};
   h.hbm.config.backpressure = true;

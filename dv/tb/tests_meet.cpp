@@ -51,11 +51,6 @@ lhj::Job rejected_job() {
   return j;
 }
 
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name.c_str(), hex(value).c_str(), hex(want).c_str()));
-}
-
 // Completion records expected in the queue, oldest first
 class Queue {
  public:

@@ -99,38 +99,6 @@ void write_partitions(Harness& h, const lhj::Job& j, const std::vector<unsigned>
   }
 }
 
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const char* name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name, hex(value).c_str(), hex(want).c_str()));
-}
-
-// Register writes
-
-// Present AW and W together and return the cycle of the later handshake
-uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data) {
-  h.lite.aw_valid = true;
-  h.lite.aw_addr = uint16_t(addr);
-  h.lite.w_valid = true;
-  h.lite.w_data = data;
-  h.lite.w_strb = 0xF;
-  uint64_t handshake = 0;
-  for (unsigned waited = 0; h.lite.aw_valid || h.lite.w_valid; ++waited) {
-    h.step();
-    const PortSample& s = h.sample();
-    if (s.lite_aw_valid && s.lite_aw_ready) h.lite.aw_valid = false, handshake = h.cycle() - 1;
-    if (s.lite_w_valid && s.lite_w_ready) h.lite.w_valid = false, handshake = h.cycle() - 1;
-    if (waited > 2000) h.fail(format("register write %s not accepted", hex(addr).c_str()));
-  }
-  h.lite.b_ready = true;
-  for (unsigned waited = 0;; ++waited) {
-    h.step();
-    if (h.sample().lite_b_valid) break;
-    if (waited > 2000) h.fail(format("no write response for register %s", hex(addr).c_str()));
-  }
-  h.lite.b_ready = false;
-  return handshake;
-}
-
 uint64_t push_page_timed(Harness& h, const lhj::RingPage& page) {
   set_push_high(h, state.ring, page);
   const uint64_t cycle = timed_write(h, LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code));

@@ -64,11 +64,6 @@ void discard_head(Harness& h) {
   discard_head(h, state.ring, state.ring.queued.front());
 }
 
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const std::string& name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name.c_str(), hex(value).c_str(), hex(want).c_str()));
-}
-
 void expect_irq(Harness& h, bool want, const std::string& when) {
   h.step(3);
   if (h.sample().irq != want) h.fail(format("irq_o %s %s", want ? "low" : "high", when.c_str()));

@@ -256,36 +256,6 @@ void fill_keys(Harness& h, const Draw& d) {
   }
 }
 
-// Register write with AW and W presented together, returning the cycle of the later handshake
-uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data) {
-  h.lite.aw_valid = true;
-  h.lite.aw_addr = uint16_t(addr);
-  h.lite.w_valid = true;
-  h.lite.w_data = data;
-  h.lite.w_strb = 0xF;
-  uint64_t handshake = 0;
-  for (unsigned waited = 0; h.lite.aw_valid || h.lite.w_valid; ++waited) {
-    h.step();
-    const PortSample& s = h.sample();
-    if (s.lite_aw_valid && s.lite_aw_ready) h.lite.aw_valid = false, handshake = h.cycle() - 1;
-    if (s.lite_w_valid && s.lite_w_ready) h.lite.w_valid = false, handshake = h.cycle() - 1;
-    if (waited > 2000) h.fail(format("register write %s not accepted", hex(addr).c_str()));
-  }
-  h.lite.b_ready = true;
-  for (unsigned waited = 0;; ++waited) {
-    h.step();
-    if (h.sample().lite_b_valid) break;
-    if (waited > 2000) h.fail(format("no write response for register %s", hex(addr).c_str()));
-  }
-  h.lite.b_ready = false;
-  return handshake;
-}
-
-void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const char* name) {
-  const uint32_t value = h.read_reg(addr) & mask;
-  if (value != want) h.fail(format("%s reads %s, expected %s", name, hex(value).c_str(), hex(want).c_str()));
-}
-
 // One job
 
 struct Outcome {
