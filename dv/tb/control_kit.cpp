@@ -194,30 +194,6 @@ void Probe::observe(const PortSample& s, uint64_t cycle) {
   have_previous_ = true;
 }
 
-unsigned write_lag(Harness& h) {
-  // Wait out the reset synchronizer first
-  h.step(16);
-  LiteDrive& lite = h.lite;
-  lite.aw_valid = lite.w_valid = lite.b_ready = true;
-  lite.aw_addr = uint16_t(LHJ_REG_DESC(15));
-  lite.w_data = 0;
-  lite.w_strb = 0xF;
-  const uint64_t presented = h.cycle();
-  uint64_t handshake = 0;
-  for (unsigned waited = 0; lite.aw_valid || lite.w_valid || lite.b_ready; ++waited) {
-    if (waited > 100) h.fail("register write not completed");
-    h.step();
-    const PortSample& s = h.sample();
-    const uint64_t cycle = h.cycle() - 1;
-    if (lite.aw_valid && s.lite_aw_ready) lite.aw_valid = false, handshake = std::max(handshake, cycle);
-    if (lite.w_valid && s.lite_w_ready) lite.w_valid = false, handshake = std::max(handshake, cycle);
-    if (lite.b_ready && s.lite_b_valid) lite.b_ready = false;
-  }
-  const unsigned lag = unsigned(handshake - presented);
-  progress(format("register write handshake %u cycles after it is presented", lag));
-  return lag;
-}
-
 // Page ring
 
 lhj::RingPage PageRing::push_new(unsigned code) {

@@ -111,9 +111,6 @@ class Probe {
   bool have_previous_ = false;
 };
 
-// Cycles from presenting a write on an idle register port to its handshake
-unsigned write_lag(Harness& h);
-
 // Free-page ring of the paged build as the testbench sees it
 class PageRing {
  public:

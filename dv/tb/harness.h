@@ -90,4 +90,7 @@ void expect_reg(Harness& h, uint32_t addr, uint32_t mask, uint32_t want, const s
 // Present AW and W together, wait for the response, and return the cycle of the later handshake
 uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data);
 
+// Cycles from presenting a register write on an idle port to its last handshake
+unsigned write_lag(Harness& h);
+
 }  // namespace tb
