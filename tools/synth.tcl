@@ -1,6 +1,7 @@
 # Top-level synthesis
 
 # Read the settings passed by the make rule
+# Only the parameters may be empty, because some units have none.
 proc setting {name} {
   global env
   if {![info exists env($name)] || $env($name) eq ""} {
@@ -20,7 +21,7 @@ set macros [setting SYNTH_MACROS]
 set lefs [setting SYNTH_LEFS]
 set dont_use [setting SYNTH_DONT_USE]
 set defines [setting SYNTH_DEFINES]
-set parameters [setting SYNTH_PARAMETERS]
+set parameters [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
 set threads [setting SYNTH_THREADS]
 set flop_array_bits [setting SYNTH_FLOP_ARRAY_BITS]
 set margin_ps [setting SYNTH_MARGIN_PS]

@@ -1,0 +1,173 @@
+# Unit equivalence
+
+# Each unit is synthesized alone by the project's synthesis rule and script,
+# at the shipped size, and proved equal to a reference written from its own
+# RTL. The whole block is too large for one proof within its budget. A unit
+# whose RTL differs by build is proved once for each build.
+UNIT_EQ_DIR := build/unit_eq
+UNIT_EQ_SDC := syn/lhj_unit.sdc
+UNIT_EQ_BUDGET_S ?= 900
+UNIT_EQ_FILL_BUDGET_S ?= 1800
+UNIT_EQ_PARALLEL ?= 2
+UNIT_EQ_SIZE := PARTITION_BITS_MAX=12
+UNIT_EQ_CONTIGUOUS := BUILD=lhj_pkg::$(BUILD_NAME_contiguous) $(UNIT_EQ_SIZE)
+UNIT_EQ_PAGED := BUILD=lhj_pkg::$(BUILD_NAME_paged) $(UNIT_EQ_SIZE)
+
+# Proofs, largest unit first
+UNIT_EQ_UNITS := fill hash hist-paged flush ctrl-paged ctrl-contiguous hist-contiguous rd meta-paged \
+  meta-contiguous
+
+# Top module, parameters and build of each proof
+UNIT_EQ_TOP_fill := lhj_fill
+UNIT_EQ_PARAMETERS_fill := $(UNIT_EQ_SIZE)
+UNIT_EQ_BUILD_fill := both
+UNIT_EQ_BUDGET_S_fill = $(UNIT_EQ_FILL_BUDGET_S)
+
+UNIT_EQ_TOP_hist-paged := lhj_hist
+UNIT_EQ_PARAMETERS_hist-paged := $(UNIT_EQ_PAGED)
+UNIT_EQ_BUILD_hist-paged := paged
+
+UNIT_EQ_TOP_hist-contiguous := lhj_hist
+UNIT_EQ_PARAMETERS_hist-contiguous := $(UNIT_EQ_CONTIGUOUS)
+UNIT_EQ_BUILD_hist-contiguous := contiguous
+
+UNIT_EQ_TOP_flush := lhj_flush
+UNIT_EQ_PARAMETERS_flush :=
+UNIT_EQ_BUILD_flush := both
+
+UNIT_EQ_TOP_rd := lhj_rd
+UNIT_EQ_PARAMETERS_rd :=
+UNIT_EQ_BUILD_rd := both
+
+UNIT_EQ_TOP_ctrl-paged := lhj_ctrl
+UNIT_EQ_PARAMETERS_ctrl-paged := $(UNIT_EQ_PAGED)
+UNIT_EQ_BUILD_ctrl-paged := paged
+
+UNIT_EQ_TOP_ctrl-contiguous := lhj_ctrl
+UNIT_EQ_PARAMETERS_ctrl-contiguous := $(UNIT_EQ_CONTIGUOUS)
+UNIT_EQ_BUILD_ctrl-contiguous := contiguous
+
+UNIT_EQ_TOP_meta-paged := lhj_meta_page
+UNIT_EQ_PARAMETERS_meta-paged :=
+UNIT_EQ_BUILD_meta-paged := paged
+
+UNIT_EQ_TOP_hash := lhj_hash
+UNIT_EQ_PARAMETERS_hash :=
+UNIT_EQ_BUILD_hash := both
+
+UNIT_EQ_TOP_meta-contiguous := lhj_meta
+UNIT_EQ_PARAMETERS_meta-contiguous :=
+UNIT_EQ_BUILD_meta-contiguous := contiguous
+
+UNIT_EQ_TARGETS := $(addprefix unit-equivalence-,$(UNIT_EQ_UNITS))
+UNIT_EQ_SYNTH_TARGETS := $(addprefix unit-synth-,$(UNIT_EQ_UNITS))
+UNIT_EQ_PROOF_TARGETS := $(addprefix unit-proof-,$(UNIT_EQ_UNITS))
+
+.PHONY: unit-equivalence unit-equivalence-table $(UNIT_EQ_TARGETS) $(UNIT_EQ_SYNTH_TARGETS) \
+  $(UNIT_EQ_PROOF_TARGETS)
+
+# Wall budget of each proof
+UNIT_EQ_BUDGET = $(or $(UNIT_EQ_BUDGET_S_$*),$(UNIT_EQ_BUDGET_S))
+
+# Reference
+# The reference is written from the unit's RTL with the same defines and
+# parameters as its synthesis, and the macros as black boxes, so that the
+# checker compares them at their pins.
+UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(UNIT_EQ_TOP_$*) $(addprefix --blackbox ,$(SYNTH_MACROS)) \
+  --findings $(UNIT_EQ_DIR)/$*/eq/in/findings.txt -o $(UNIT_EQ_DIR)/$*/eq/in/ref.v \
+  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix -G ,$(UNIT_EQ_PARAMETERS_$*)) -f $(FILELIST) $(SYNTH_MODELS)
+
+# Equivalence job
+# The job follows the one of the layout flow. The checker refuses inputs in
+# its own folder, so they lie one folder below, and the macros are read from
+# their Liberty files, which have no function. Only exit code 0 is a pass,
+# because a fault can also end without an answer (exit code 2).
+UNIT_EQ_COMMA := ,
+UNIT_EQ_LIBS = $(subst ' ','$(UNIT_EQ_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
+UNIT_EQ_JOB = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v']" \
+  "  - ['in/netlist.v']" \
+  "verilog_design1_top: '$(UNIT_EQ_TOP_$*)'" \
+  "verilog_design2_top: '$(UNIT_EQ_TOP_$*)'" \
+  "liberty_files: [$(UNIT_EQ_LIBS)]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk_i']" \
+  "hints: ['in/stages']" \
+  "report_json: 'report.json'" \
+  "budget_wall_s: $(UNIT_EQ_BUDGET)" \
+  "threads: $(JOBS)"
+
+# The guard ends a checker that overruns its own budget by far, which is then
+# a failure like any other.
+UNIT_EQ_GUARD_S = $$(( $(UNIT_EQ_BUDGET) + 600 ))
+UNIT_EQ_CMD = cd $(UNIT_EQ_DIR)/$*/eq && timeout $(UNIT_EQ_GUARD_S) eqcheck --config job.yaml > eq.log 2>&1
+
+# Run every proof, a few at a time, then print the table
+# A proof that fails does not stop the others, and the table reads the result
+# of each one, so a proof with no result line fails the target.
+unit-equivalence:
+	@status=0; \
+	$(MAKE) -k -j $(UNIT_EQ_PARALLEL) $(UNIT_EQ_TARGETS) || status=1; \
+	$(MAKE) unit-equivalence-table || status=1; \
+	exit $$status
+
+unit-equivalence-table:
+	@echo "unit-equivalence: results in $(UNIT_EQ_DIR)"
+	@printf '%-18s %-11s %-14s %9s %5s %7s  %s\n' proof build top cells exit seconds result
+	@status=0; \
+	for name in $(UNIT_EQ_UNITS); do \
+	  if [ -s $(UNIT_EQ_DIR)/$$name/result.txt ]; then cat $(UNIT_EQ_DIR)/$$name/result.txt; \
+	  else printf '%-18s %s\n' $$name "no result"; status=1; fi; \
+	  grep -q ' proved$$' $(UNIT_EQ_DIR)/$$name/result.txt 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+# Synthesize one unit, then prove it
+$(UNIT_EQ_TARGETS): unit-equivalence-%:
+	@mkdir -p $(UNIT_EQ_DIR)/$*
+	@rm -f $(UNIT_EQ_DIR)/$*/result.txt
+	@echo "unit-equivalence: synthesizing $(UNIT_EQ_TOP_$*) for the $* proof"
+	@start=$$(date +%s); \
+	if ! $(MAKE) unit-synth-$* > $(UNIT_EQ_DIR)/$*/synth.log 2>&1; then \
+	  tail -20 $(UNIT_EQ_DIR)/$*/synth.log >&2; \
+	  printf '%-18s %-11s %-14s %9s %5s %7s  %s\n' $* $(UNIT_EQ_BUILD_$*) $(UNIT_EQ_TOP_$*) - - \
+	    $$(( $$(date +%s) - start )) "synthesis failed" > $(UNIT_EQ_DIR)/$*/result.txt; \
+	  exit 1; \
+	fi
+	@echo "unit-equivalence: $(UNIT_EQ_TOP_$*) synthesized, $$(grep '^cells' $(UNIT_EQ_DIR)/$*/synth/summary.txt)"
+	@$(MAKE) unit-proof-$*
+
+# Synthesize with the project's rule, in a folder of the unit's own
+# The rule of either build serves, because the folder, top and parameters
+# are all given here.
+$(UNIT_EQ_SYNTH_TARGETS): unit-synth-%:
+	@rm -rf $(UNIT_EQ_DIR)/$*/synth
+	@$(MAKE) synth-netlist-contiguous TOP=$(UNIT_EQ_TOP_$*) SYNTH_DIR=$(UNIT_EQ_DIR)/$*/synth \
+	  SYNTH_SDC=$(UNIT_EQ_SDC) SYNTH_PARAMETERS='$(UNIT_EQ_PARAMETERS_$*)'
+
+# Write the reference and the job, then prove
+# The result line gives the cells of the synthesized unit, the checker's exit
+# code, its wall time and the verdict.
+$(UNIT_EQ_PROOF_TARGETS): unit-proof-%:
+	@rm -rf $(UNIT_EQ_DIR)/$*/eq
+	@mkdir -p $(UNIT_EQ_DIR)/$*/eq/in
+	@echo "unit-equivalence: writing the reference of $(UNIT_EQ_TOP_$*) for the $* proof"
+	$(UNIT_EQ_REF_CMD) > $(UNIT_EQ_DIR)/$*/eq/ref.log 2>&1 || { tail -20 $(UNIT_EQ_DIR)/$*/eq/ref.log >&2; exit 1; }
+	@cp $(UNIT_EQ_DIR)/$*/synth/$(UNIT_EQ_TOP_$*).v $(UNIT_EQ_DIR)/$*/eq/in/netlist.v
+	@cp -r $(UNIT_EQ_DIR)/$*/synth/stages $(UNIT_EQ_DIR)/$*/eq/in/stages
+	@$(UNIT_EQ_JOB) > $(UNIT_EQ_DIR)/$*/eq/job.yaml
+	@echo "unit-equivalence: proving $(UNIT_EQ_TOP_$*) for the $* proof, budget $(UNIT_EQ_BUDGET) s"
+	@cells=$$(awk '/^cells, macros included/ { print $$NF }' $(UNIT_EQ_DIR)/$*/synth/summary.txt); \
+	start=$$(date +%s); \
+	code=0; ( $(UNIT_EQ_CMD) ) || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	case $$code in 0) verdict=proved ;; 1) verdict="not proved, not equivalent" ;; \
+	  2) verdict="not proved, no answer" ;; 124) verdict="not proved, stopped by the guard" ;; \
+	  *) verdict="not proved, checker error" ;; esac; \
+	printf '%-18s %-11s %-14s %9s %5s %7s  %s\n' $* $(UNIT_EQ_BUILD_$*) $(UNIT_EQ_TOP_$*) "$${cells:--}" $$code \
+	  $$seconds "$$verdict" | tee $(UNIT_EQ_DIR)/$*/result.txt; \
+	tail -5 $(UNIT_EQ_DIR)/$*/eq/eq.log; \
+	exit $$code
