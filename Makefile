@@ -26,6 +26,7 @@ include dv/fill_tb/fill.mk
 include dv/model/model.mk
 include tools/tools.mk
 include tools/pnr.mk
+include tools/unit_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
@@ -56,6 +57,7 @@ help:
 	@echo "make synth        synthesis of both builds for ASAP7 at the slow corner"
 	@echo "make mutants      one-line RTL faults against their tests"
 	@echo "make pnr          layout of both builds at the layout size, with equivalence and netlist tests"
+	@echo "make unit-equivalence  each unit synthesized alone and proved equal to its RTL"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
