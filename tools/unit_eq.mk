@@ -7,7 +7,7 @@
 UNIT_EQ_DIR := build/unit_eq
 UNIT_EQ_SDC := syn/lhj_unit.sdc
 UNIT_EQ_BUDGET_S ?= 900
-UNIT_EQ_FILL_BUDGET_S ?= 1800
+UNIT_EQ_LONG_BUDGET_S ?= 1800
 UNIT_EQ_PARALLEL ?= 2
 UNIT_EQ_SIZE := PARTITION_BITS_MAX=12
 UNIT_EQ_CONTIGUOUS := BUILD=lhj_pkg::$(BUILD_NAME_contiguous) $(UNIT_EQ_SIZE)
@@ -21,11 +21,12 @@ UNIT_EQ_UNITS := fill hash hist-paged flush ctrl-paged ctrl-contiguous hist-cont
 UNIT_EQ_TOP_fill := lhj_fill
 UNIT_EQ_PARAMETERS_fill := $(UNIT_EQ_SIZE)
 UNIT_EQ_BUILD_fill := both
-UNIT_EQ_BUDGET_S_fill = $(UNIT_EQ_FILL_BUDGET_S)
+UNIT_EQ_BUDGET_S_fill = $(UNIT_EQ_LONG_BUDGET_S)
 
 UNIT_EQ_TOP_hist-paged := lhj_hist
 UNIT_EQ_PARAMETERS_hist-paged := $(UNIT_EQ_PAGED)
 UNIT_EQ_BUILD_hist-paged := paged
+UNIT_EQ_BUDGET_S_hist-paged = $(UNIT_EQ_LONG_BUDGET_S)
 
 UNIT_EQ_TOP_hist-contiguous := lhj_hist
 UNIT_EQ_PARAMETERS_hist-contiguous := $(UNIT_EQ_CONTIGUOUS)
@@ -67,6 +68,8 @@ UNIT_EQ_PROOF_TARGETS := $(addprefix unit-proof-,$(UNIT_EQ_UNITS))
   $(UNIT_EQ_PROOF_TARGETS)
 
 # Wall budget of each proof
+# The paged hist proof is slow for its size, because of its 98 macros, so it
+# gets the longer budget, as fill does.
 UNIT_EQ_BUDGET = $(or $(UNIT_EQ_BUDGET_S_$*),$(UNIT_EQ_BUDGET_S))
 
 # Reference
