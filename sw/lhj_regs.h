@@ -30,7 +30,12 @@
 
 /* Identification */
 #define LHJ_ID_VALUE      0x4C484A50u
-#define LHJ_VERSION_VALUE 0x00010000u
+#define LHJ_VERSION_VALUE 0x01000000u
+
+/* VERSION fields */
+#define LHJ_VERSION_MAJOR(v) (((v) >> 24) & 0xFFu)
+#define LHJ_VERSION_MINOR(v) (((v) >> 16) & 0xFFu)
+#define LHJ_VERSION_PATCH(v) ((v) & 0xFFFFu)
 
 /* BUILD_INFO fields */
 #define LHJ_BUILD_INFO_PAGED           (1u << 0)
