@@ -104,6 +104,10 @@ package lhj_pkg;
   localparam int unsigned PAGE_TUPLES_W = 13;
   localparam int unsigned CHAIN_W = 32;
 
+  // Stored page count of one partition
+  // A partition of 2^32 - 1 tuples of 64 bytes in 4 KB pages takes fewer than 2^27 pages.
+  localparam int unsigned CHAIN_PAGES_W = 28;
+
   // Job sequencer phases
   typedef enum logic [3:0] {
     PHASE_IDLE     = 4'd0,
@@ -198,6 +202,26 @@ package lhj_pkg;
     logic [PAGE_TUPLES_W-1:0] page_tuples;
     logic [LEN_W-1:0]         tuples;
   } page_state_t;
+
+  // Fields of a page chain that every line updates
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0]   page;
+    logic [PAGE_LINE_W-1:0]   line;
+    logic [PAGE_TUPLES_W-1:0] page_tuples;
+  } page_line_t;
+
+  // Fields of a page chain written once a page
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0]   first;
+    logic [CHAIN_PAGES_W-1:0] pages;
+  } page_chain_t;
+
+  // Page taken by a partition, first of its chain or not
+  typedef struct packed {
+    logic [PART_W-1:0]      part;
+    logic                   first;
+    logic [PAGE_ADDR_W-1:0] page;
+  } page_take_t;
 
   // Page chain as meta reads it
   typedef struct packed {

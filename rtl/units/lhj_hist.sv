@@ -378,6 +378,7 @@ module lhj_hist
         .addr_enable_i    (phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE}),
         .meta_enable_i    (meta_enable),
         .page_size_i      (cfg_i.page_size),
+        .tuple_size_i     (cfg_i.tuple_size),
         .addr_req_valid_i (addr_req_valid_i),
         .addr_req_ready_o (addr_req_ready_o),
         .addr_req_i       (addr_req_i),
