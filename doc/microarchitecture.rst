@@ -205,6 +205,45 @@ page and a directory read back into the job's partition, because applying it
 twice gives p again. Page headers and the directory are written by
 ``lhj_meta_page``, which takes the place of ``lhj_meta``.
 
+The page state is split by how often a field changes, so that the fields written
+once a page sit in a one-port array:
+
+.. list-table:: Page state arrays, one row per partition
+   :header-rows: 1
+
+   * - Array
+     - Fields and widths
+     - Written
+     - Macros at 4,096 partitions
+   * - lines, 1R1W
+     - current page (36), next line of the page (11), tuples in the page (13)
+     - every line
+     - 32 ``fakeregfile_128x64``
+   * - chains, one port
+     - first page (36), pages in the chain (28)
+     - once a page
+     - 16 ``fakeram_256x64``
+
+A line address request reads its lines row and is served from a window of four
+requests, which forwards an update to a younger request of the same partition.
+Every page take goes into a four-entry queue in front of the chains array. A first
+page is written at once. A later page reads the count, and the count plus one is
+written back two cycles later, ahead of the next take, so the array takes a later
+page every second cycle, the rate at which meta writes headers. A partition takes
+its pages at least a page of lines apart, so a count read never meets a count of
+its own partition in flight. A line that needs a page waits while the queue is
+full.
+
+The directory's tuple count is not stored. Every page of a chain except the last
+is full, so meta receives
+``(pages - 1) * (page_lines - 1) * (64 / tuple_size) + page_tuples``, where
+``page_lines`` is the page size in 64-byte lines. The product of the first two
+factors is formed as a shift and a subtract from the registered read data, and
+the rest as a shift and an add in the next cycle. A directory read waits until the take queue is empty and no count is in
+flight, and then reads both arrays. Neither array is cleared between jobs. A
+flip-flop per partition, cleared in the clear cycle, marks the partitions that
+have taken a page in this job, and a row without it is stale.
+
 ``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
 of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank ``p % 8`` and owns
 ``rows >> max(0, bits - 3)`` consecutive rows, which it uses as a ring. Each bank
