@@ -313,6 +313,9 @@ The remaining tests of the list cover the functional corners.
    * - ``short_job``, ``empty_parts``, ``one_bit``, ``straddle32``, ``zero_length``
      - short jobs off a 32-byte boundary, empty partitions, one radix bit, hash bits across bit 32, zero length
      - corner cases
+   * - ``paged_full_pages``
+     - paged build, every page size and tuple size. Partitions of exactly two full pages of tuples, one tuple fewer, one tuple more and a single tuple sit beside four empty partitions, in a random order, so that a chain can end on a full page. The directory counts and page counts must match the model.
+     - tuple counts derived from the page count
    * - ``slot7``, ``slot6_16b``
      - two lanes of one partition crossing a line end
      - R1

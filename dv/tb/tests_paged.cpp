@@ -740,6 +740,25 @@ void test_paged_empty_parts(Harness& h) {
   }
 }
 
+// Chains that end on a full page, and one tuple either side of it
+void test_paged_full_pages(Harness& h) {
+  reset_state(h);
+  for (unsigned page = LHJ_PAGE_4K; page <= LHJ_PAGE_64K; ++page)
+    for (unsigned code = LHJ_TUPLE_8; code <= LHJ_TUPLE_64; ++code) {
+      lhj::Job j = make_paged_job(h, 0, code, true, false, 3, unsigned(h.rng.below(61)), page);
+      const uint32_t full = 2 * j.page_tuples();
+      const std::vector<std::pair<unsigned, uint32_t>> counts{{1, full}, {2, full - 1}, {4, full + 1}, {6, 1}};
+      std::vector<unsigned> parts;
+      for (const auto& [part, count] : counts) parts.insert(parts.end(), count, part);
+      for (size_t i = parts.size(); i > 1; --i) std::swap(parts[i - 1], parts[h.rng.below(i)]);
+      j.length = uint32_t(parts.size());
+      write_partitions(h, j, parts);
+      run_paged(h, j, format("%uK pages, %uB, chains of %u tuples and one either side", 4u << page,
+                             j.tuple_bytes(), full),
+                Feed{}, unsigned(h.rng.below(3)));
+    }
+}
+
 void test_paged_one_bit(Harness& h) {
   reset_state(h);
   for (unsigned code = LHJ_TUPLE_8; code <= LHJ_TUPLE_64; ++code)
@@ -1158,6 +1177,7 @@ static RegisterTests paged_registration{
      test_paged_zipf_bank},
     {"paged_short_job", "paged build: jobs shorter than one lane group off a 32-byte boundary", test_paged_short_job},
     {"paged_empty_parts", "paged build: empty partitions beside full ones", test_paged_empty_parts},
+    {"paged_full_pages", "paged build: chains that end on a full page", test_paged_full_pages},
     {"paged_one_bit", "paged build: a single partition bit", test_paged_one_bit},
     {"paged_straddle32", "paged build: 8 partition bits across bit 32", test_paged_straddle32},
     {"paged_zero_length", "paged build: jobs of zero tuples", test_paged_zero_length},
