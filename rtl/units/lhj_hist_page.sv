@@ -120,6 +120,8 @@ module lhj_hist_page
   // Head slot
   logic                                            accept;
   logic                                            meta_accept;
+  logic                                            line_read;
+  logic                                            meta_read;
   logic                                            head_ready;
   logic         [        PART_W-1:0]               head_part;
   logic         [      TUPLES_W-1:0]               head_tuples;
@@ -170,17 +172,20 @@ module lhj_hist_page
 
   // Take a request while the window has a free slot
   assign addr_req_ready_o = drop_i || (addr_enable_i && (count_q != WINDOW_COUNT_W'(WINDOW)));
-  assign accept = addr_req_valid_i && addr_enable_i && (count_q != WINDOW_COUNT_W'(WINDOW))
-      && !clear_i;
+  assign line_read = addr_req_valid_i && addr_enable_i && (count_q != WINDOW_COUNT_W'(WINDOW));
+  assign accept = line_read && !clear_i;
 
   // Take a meta read while its response has a place
   assign meta_room = (meta_outstanding_q != STATE_COUNT_W'(STATE_DEPTH));
   assign state_req_ready_o = drop_i || (meta_enable_i && meta_room && chain_idle);
-  assign meta_accept = state_req_valid_i && meta_enable_i && meta_room && chain_idle && !clear_i;
+  assign meta_read = state_req_valid_i && meta_enable_i && meta_room && chain_idle;
+  assign meta_accept = meta_read && !clear_i;
 
   // Read the page of each new request
-  assign ram_read = accept || meta_accept;
-  assign ram_raddr = meta_accept ? state_req_part_i[INDEX_W-1:0] : addr_req_i.part[INDEX_W-1:0];
+  // The RAM reads leave out the clear, which an error response raises late in the cycle, and the
+  // address follows the phase. A read in a clear cycle is harmless, because the clear drops it.
+  assign ram_read = line_read || meta_read;
+  assign ram_raddr = meta_enable_i ? state_req_part_i[INDEX_W-1:0] : addr_req_i.part[INDEX_W-1:0];
 
   lhj_ram_1r1w #(
       .WIDTH($bits(page_line_t)),
@@ -420,7 +425,7 @@ module lhj_hist_page
         chain_wdata.first = take_head.page;
         chain_wdata.pages = CHAIN_PAGES_W'(1);
       end
-    end else if (meta_accept) begin
+    end else if (meta_read) begin
       chain_req = 1'b1;
     end
   end
@@ -568,7 +573,7 @@ module lhj_hist_page
               read2_valid_q |-> slot_valid_q[read2_slot_q] && !slot_landed_q[read2_slot_q])
   `LHJ_ASSERT(ResponseRoom_A, out_valid_q |-> rsp_ready)
   `LHJ_ASSERT(MetaRoom_A, meta3_valid_q |-> 32'(meta_rsp_count) < STATE_DEPTH)
-  `LHJ_ASSERT(OneReader_A, !(accept && meta_accept))
+  `LHJ_ASSERT(OneReader_A, !(line_read && meta_read))
   `LHJ_ASSERT(MetaAfterLines_A, meta_accept |-> count_q == '0 && !write_valid_q)
 
   // Pages
