@@ -69,6 +69,7 @@ class Probe {
   // Plan a write, presented at cycle present or as soon as the port is free
   size_t plan(uint32_t addr, uint32_t data, uint64_t present);
   const PlannedWrite& write(size_t index) const { return writes_[index]; }
+  size_t writes_planned() const { return writes_.size(); }
   bool writes_done() const;
 
   // Plan the abort write for the cycle after the trigger returns true

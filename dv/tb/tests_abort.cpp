@@ -21,6 +21,7 @@ constexpr uint32_t kAbort = LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT;
 constexpr unsigned kQuietCycles = 100;
 constexpr unsigned kReleaseLead = 48;
 constexpr unsigned kRepeats = 4;
+constexpr long kNoAbort = LONG_MIN;
 
 using Trigger = std::function<bool(const Flow&, uint64_t)>;
 
@@ -410,6 +411,163 @@ void test_paged_abort_phases(Harness& h) {
   report_findings();
 }
 
+// Two jobs back to back
+
+// Job A runs with the completion interrupt and the probe. Job B is a
+// zero-length job behind it, so it takes no page and its writes are the only
+// requests after A's completion. An abort that lands in B ends it, so B shows
+// whether an abort planned after A's end had any effect.
+struct PairTrial {
+  Flow a;
+  std::vector<PlannedWrite> writes;
+  Completion first{};
+  Completion second{};
+  uint64_t second_first_request = 0;
+  std::vector<uint64_t> second_fresh;
+  std::string second_first_fresh;
+  bool second_requests = false;
+  uint64_t pages_taken = 0;
+};
+
+JobCase zero_length_job(Kit& kit, const std::string& label) {
+  lhj::Job j = kit.job(0, LHJ_TUPLE_8, 4, LHJ_PAGE_4K);
+  j.irq = false;
+  return kit.prepare(j, label);
+}
+
+// A's post, from the rise of irq_o two cycles after it
+uint64_t post_of(const Flow& f) { return f.irq_rise - kIrqLag; }
+
+using PairSetup = std::function<void(Probe&, PairTrial&)>;
+
+// Submit A and B, let setup plan the register writes, and run both to their
+// records. With held set, both wait in the ring with ENABLE clear, and setup
+// must plan the ENABLE write. A's expected record comes from point, and B's
+// from where the abort landed.
+PairTrial run_pair(Kit& kit, JobCase& a, JobCase& b, bool held, bool watch_error, const PairSetup& setup,
+                   const std::function<lhj::AbortPoint(const Flow&)>& point) {
+  Harness& h = kit.h;
+  a.job.irq = true;
+  h.write_reg(LHJ_REG_CONTROL, held ? 0 : LHJ_CONTROL_ENABLE);
+  h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+  h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
+  kit.feed(a);
+  kit.begin({&a, &b});
+  h.checker.watch_abort = watch_error;
+  const size_t pages_before = kit.ring.queued();
+
+  PairTrial t;
+  {
+    Probe probe(h, a.job, kit.paged);
+    h.submit(a.job);
+    h.submit(b.job);
+    progress(format("[%llu] submit '%s' and '%s' behind it", (unsigned long long)h.cycle(), a.label.c_str(),
+                    b.label.c_str()));
+    setup(probe, t);
+
+    // Follow B, which can only make requests once A has posted
+    auto previous = std::make_shared<PortSample>();
+    std::function<void(const Flow&, uint64_t)> inner = probe.extra;
+    probe.extra = [&h, &t, previous, inner](const Flow& f, uint64_t cycle) {
+      const PortSample& s = h.sample();
+      const PortSample& p = *previous;
+      if (f.irq_rise) {
+        h.checker.watch_abort = false;
+        const bool new_ar = s.ar_valid && !(p.ar_valid && !p.ar_ready);
+        const bool new_aw = s.aw_valid && !(p.aw_valid && !p.aw_ready);
+        if (s.ar_valid || s.aw_valid) t.second_requests = true;
+        if (new_ar || new_aw) {
+          if (!t.second_first_request) t.second_first_request = cycle;
+          if (t.second_fresh.empty())
+            t.second_first_fresh = format("%sVALID %s newly asserted at cycle %llu", new_ar ? "AR" : "AW",
+                                          hex(new_ar ? s.ar_addr : s.aw_addr).c_str(), (unsigned long long)cycle);
+          t.second_fresh.push_back(cycle);
+        }
+      }
+      *previous = s;
+      if (inner) inner(f, cycle);
+    };
+
+    h.set_deadline(h.cycle() + kit.bound(a.job) + 20000, format("jobs '%s' and '%s'", a.label.c_str(),
+                                                                 b.label.c_str()));
+    while (!probe.flow.irq_rise || !probe.writes_done() || h.completions_waiting() < 2) h.step(4);
+    if (h.hbm.reads_outstanding() || h.hbm.writes_outstanding())
+      h.fail(format("job '%s' completed with %zu reads and %zu writes outstanding", b.label.c_str(),
+                    h.hbm.reads_outstanding(), h.hbm.writes_outstanding()));
+    h.step(8);
+    h.clear_deadline();
+    t.a = probe.flow;
+    for (size_t i = 0; i < probe.writes_planned(); ++i) t.writes.push_back(probe.write(i));
+  }
+  h.checker.watch_abort = false;
+
+  // Check A's record
+  const Flow& f = t.a;
+  kit.expect_abort(a, point(f), f.error ? (f.read_error ? LHJ_STATUS_READ_ERROR : LHJ_STATUS_WRITE_ERROR) : 0);
+  t.first = h.pop_completion();
+  if (t.first.tag != a.job.tag || t.first.status != a.expect_status || t.first.count != a.expect_count)
+    h.fail(format("job '%s': completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x (%s) count %u",
+                  a.label.c_str(), t.first.tag, t.first.status, t.first.count, a.job.tag, a.expect_status,
+                  status_name(a.expect_status), a.expect_count));
+
+  // Check B's record against the model for where the abort landed
+  t.second = h.pop_completion();
+  lhj::AbortPoint second_point = lhj::AbortPoint::Idle;
+  if (t.second.status == LHJ_STATUS_ABORTED)
+    second_point = t.second_requests ? lhj::AbortPoint::Running : lhj::AbortPoint::Fetch;
+  kit.expect_abort(b, second_point, 0);
+  if (t.second.tag != b.job.tag || t.second.status != b.expect_status || t.second.count != b.expect_count)
+    h.fail(format("job '%s': completion tag %u status 0x%02x (%s) count %u, expected tag %u status 0x%02x (%s) or "
+                  "ABORTED, count %u",
+                  b.label.c_str(), t.second.tag, t.second.status, status_name(t.second.status), t.second.count,
+                  b.job.tag, b.expect_status, status_name(b.expect_status), b.expect_count));
+
+  // Check A's requests and completion after its abort or error
+  if (a.expect_status == LHJ_STATUS_READ_ERROR || a.expect_status == LHJ_STATUS_WRITE_ERROR ||
+      a.expect_status == LHJ_STATUS_ABORTED) {
+    if (f.new_requests && f.abort_handshake < f.irq_rise)
+      note(h, format("job '%s': %s, after the abort write handshake of cycle %llu", a.label.c_str(),
+                     f.first_new_request.c_str(), (unsigned long long)f.abort_handshake));
+    if (f.open_at_irq)
+      note(h, format("job '%s': completion seen at cycle %llu with %llu requests of the job still open",
+                     a.label.c_str(), (unsigned long long)f.irq_rise, (unsigned long long)f.open_at_irq));
+    uint64_t stop = f.abort_handshake && f.abort_handshake < f.irq_rise ? f.abort_handshake : f.irq_rise;
+    if (f.error && f.error_cycle < stop) stop = f.error_cycle;
+    const uint64_t reference = std::max(stop, f.last_response);
+    if (f.irq_rise > reference + kAbortBound + kIrqLag)
+      note(h, format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, where %u + %u is the bound",
+                     a.label.c_str(), (unsigned long long)f.irq_rise,
+                     (unsigned long long)(f.irq_rise - reference), (unsigned long long)reference, kAbortBound,
+                     kIrqLag));
+  }
+
+  // Check that an aborted B made no new request from the second cycle after the handshake
+  if (t.second.status == LHJ_STATUS_ABORTED) {
+    const uint64_t handshake = f.abort_handshake;
+    if (!handshake) h.fail(format("job '%s' ABORTED without an abort write", b.label.c_str()));
+    const uint64_t late = uint64_t(
+        std::count_if(t.second_fresh.begin(), t.second_fresh.end(), [&](uint64_t c) { return c > handshake + 1; }));
+    if (late)
+      note(h, format("job '%s': %llu requests newly asserted from the second cycle after the abort handshake of cycle "
+                     "%llu, first %s",
+                     b.label.c_str(), (unsigned long long)late, (unsigned long long)handshake,
+                     t.second_first_fresh.c_str()));
+  }
+  expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR,
+             "EVENTS after '" + a.label + "'");
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after both jobs");
+  h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+  h.write_reg(LHJ_REG_IRQ_ENABLE, 0);
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+
+  // Check the bytes of both jobs
+  if (kit.paged) t.pages_taken = pages_before - kit.ring.count();
+  std::vector<JobCase> jobs{a, b};
+  kit.check(jobs, {t.pages_taken, 0});
+  return t;
+}
+
+
 // Abort during fetch and validation
 
 // Submit a staged descriptor and write ABORT delay cycles after the submit's handshake
@@ -514,10 +672,44 @@ void test_abort_fetch(Harness& h) {
   report_findings();
 }
 
+// Invalid descriptor A held in the ring with the zero-length job B behind it.
+// ENABLE is written on a planned cycle and ABORT delay cycles after its
+// handshake, so the abort sweeps A's fetch and validation, the gap between
+// the jobs and B's first writes.
+struct InvalidTrial {
+  long offset = 0;
+  long post = 0;
+  long second_request = 0;
+  uint8_t second_status = 0;
+};
+
+InvalidTrial invalid_trial(Kit& kit, const lhj::Job& job, const char* name, long delay, unsigned lag) {
+  Harness& h = kit.h;
+  JobCase a = kit.prepare(job, delay < 0 ? format("%s without abort", name)
+                                         : format("%s, abort %ld cycles after ENABLE", name, delay));
+  JobCase b = zero_length_job(kit, "zero-length job behind it");
+  size_t enable = 0;
+  const PairTrial t = run_pair(
+      kit, a, b, true, false,
+      [&](Probe& probe, PairTrial&) {
+        const uint64_t present = h.cycle() + 2;
+        enable = probe.plan(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE, present);
+        if (delay >= 0) probe.plan_abort(present + lag + uint64_t(delay), kAbort);
+      },
+      [](const Flow&) { return lhj::AbortPoint::Fetch; });
+  if (h.checker.request_valid_cycles && !t.second_requests) h.fail(format("%s made memory requests", name));
+  InvalidTrial r;
+  const long start = long(t.writes[enable].handshake);
+  r.offset = delay < 0 ? LONG_MAX : long(t.a.abort_handshake) - start;
+  r.post = long(post_of(t.a)) - start;
+  r.second_request = t.second_first_request ? long(t.second_first_request) - start : LONG_MAX;
+  r.second_status = t.second.status;
+  return r;
+}
+
 void test_abort_invalid(Harness& h) {
   Kit kit(h);
   expect_build(kit);
-  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
   const unsigned lag = write_lag(h);
   h.hbm.config = HbmConfig{};
   struct Fault {
@@ -533,21 +725,42 @@ void test_abort_invalid(Harness& h) {
          j.length = 3;
        }}};
   for (const Fault& fault : faults) {
-    std::string line;
-    for (long delay = 0; delay <= 12; ++delay) {
+    auto invalid = [&]() {
       lhj::Job j = kit.job(300, LHJ_TUPLE_8, 4);
       fault.apply(j);
-      JobCase a = kit.prepare(j, format("%s, abort %ld cycles after the submit", fault.name, delay));
-      if (a.expect_status != fault.status)
-        throw TestFailure(format("test setup: the model gives 0x%02x", a.expect_status));
-      const FetchTrial t = fetch_trial(kit, a, delay, lag);
-      line += format(" %ld:%s", t.offset, status_name(t.status));
-      if (t.status != fault.status)
-        h.fail(format("%s with ABORT at offset %ld completed with 0x%02x (%s), expected its validation code 0x%02x",
-                      fault.name, t.offset, t.status, status_name(t.status), fault.status));
-      if (t.requests) h.fail(format("%s made memory requests", fault.name));
+      return j;
+    };
+
+    // Find A's post and B's first write without an abort
+    const InvalidTrial reference = invalid_trial(kit, invalid(), fault.name, -1, lag);
+    if (reference.second_status != LHJ_STATUS_OK) h.fail("the job behind the invalid one failed without an abort");
+    progress(format("%s: post %ld and first write of the next job %ld cycles after the ENABLE handshake", fault.name,
+                    reference.post, reference.second_request));
+
+    // Sweep the abort over A and the take of B, then place it around B's first write
+    std::vector<long> delays;
+    for (long delay = 0; delay <= reference.post + 8; ++delay) delays.push_back(delay);
+    for (long delay = reference.second_request - 2; delay <= reference.second_request + 2; ++delay)
+      if (delay > reference.post + 8) delays.push_back(delay);
+    std::string line;
+    bool aborted = false;
+    for (long delay : delays) {
+      const InvalidTrial t = invalid_trial(kit, invalid(), fault.name, delay, lag);
+      line += format(" %ld:%s", t.offset, t.second_status == LHJ_STATUS_OK ? "ok" : "ABORTED");
+      if (t.post != reference.post || (t.second_request != reference.second_request && t.second_request != LONG_MAX))
+        throw TestFailure(format("test setup: post at %ld and first write at %ld, the reference gave %ld and %ld",
+                                 t.post, t.second_request, reference.post, reference.second_request));
+      if (t.offset <= t.post && t.second_status != LHJ_STATUS_OK)
+        note(h, format("%s: ABORT %ld cycles after ENABLE, in or before the post at %ld, ended the job behind it",
+                       fault.name, t.offset, t.post));
+      if (t.offset >= reference.second_request && t.second_status != LHJ_STATUS_ABORTED)
+        note(h, format("%s: ABORT %ld cycles after ENABLE, after the next job's first write at %ld, left it %s",
+                       fault.name, t.offset, reference.second_request, status_name(t.second_status)));
+      if (aborted && t.second_status == LHJ_STATUS_OK)
+        note(h, format("%s: ABORT at %ld left the next job OK after an earlier offset ended it", fault.name, t.offset));
+      aborted = aborted || t.second_status == LHJ_STATUS_ABORTED;
     }
-    progress(format("%s, outcome by offset:%s", fault.name, line.c_str()));
+    progress(format("%s, next job's outcome by abort offset from ENABLE:%s", fault.name, line.c_str()));
   }
   kit.run_clean("clean job after the invalid descriptors");
   report_findings();
@@ -612,7 +825,7 @@ void arm_read_error(Harness& h, Probe& probe, uint64_t beats_before, long abort_
     h.hbm.timed.armed = true;
     h.hbm.timed.from_cycle = error_at;
     h.hbm.timed.on_read = true;
-    probe.plan_abort(uint64_t(long(error_at) + abort_after - long(lag)), kAbort);
+    if (abort_after != kNoAbort) probe.plan_abort(uint64_t(long(error_at) + abort_after - long(lag)), kAbort);
   };
 }
 
@@ -629,7 +842,7 @@ void arm_write_error(Harness& h, Probe& probe, long abort_after, unsigned lag) {
       h.hbm.timed.from_cycle = *release;
       h.hbm.timed.on_write = true;
       h.hbm.timed.resp = kRespDecerr;
-      probe.plan_abort(uint64_t(long(*release) + abort_after - long(lag)), kAbort);
+      if (abort_after != kNoAbort) probe.plan_abort(uint64_t(long(*release) + abort_after - long(lag)), kAbort);
     }
     if (*release && cycle + 1 == *release) h.hbm.hold_b = false;
   };
@@ -685,44 +898,97 @@ void test_abort_meet_error(Harness& h) {
   report_findings();
 }
 
+// A timed error in job A, then ABORT in A's ending, around its post, or once
+// the zero-length job B behind it has written. Only the last can end a job,
+// so an abort that the block ignores leaves B OK there and fails the test.
 void test_abort_after_error(Harness& h) {
   Kit kit(h);
   expect_build(kit);
   const unsigned lag = write_lag(h);
+  enum class Place { Error, Post, Next };
   struct Trial {
     bool on_read;
-    long after;
+    Place place;
+    long delay;
   };
-  const std::vector<Trial> trials{{true, 1},  {true, 2},  {true, 4},  {true, 16},
-                                  {true, 64}, {false, 1}, {false, 4}, {false, 64}};
+  const std::vector<Trial> trials{
+      {true, Place::Error, 1},  {true, Place::Error, 2},  {true, Place::Error, 16}, {true, Place::Error, 64},
+      {true, Place::Post, -3},  {true, Place::Post, -2},  {true, Place::Post, -1},  {true, Place::Post, 0},
+      {true, Place::Post, 1},   {true, Place::Post, 2},   {true, Place::Post, 3},   {true, Place::Next, 1},
+      {false, Place::Error, 1}, {false, Place::Error, 64}, {false, Place::Post, -2}, {false, Place::Post, 0},
+      {false, Place::Post, 2},  {false, Place::Next, 1}};
+  const char* places[] = {"after the error", "from the expected post", "after the next job's first write"};
+
+  // Cycles from the error to A's post in the last trial of each kind
+  long gap[2] = {0, 0};
+  std::map<long, std::string> near_post[2];
   for (const Trial& trial : trials) {
     fixed_fabric(h);
     const char* kind = trial.on_read ? "read" : "write";
-    JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
-                            format("ABORT %ld cycles after a %s error", trial.after, kind));
-    kit.feed(a);
+    JobCase a = kit.prepare(kit.job(4000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
+                            format("ABORT %+ld cycles %s of a %s error", trial.delay, places[int(trial.place)], kind));
+    JobCase b = zero_length_job(kit, "zero-length job behind it");
     const uint64_t beats = input_beats(a.job);
-    Plan plan;
-    plan.watch_error = true;
-    plan.wait = [&](Probe& probe) {
+    long abort_after = kNoAbort;
+    if (trial.place == Place::Error) abort_after = trial.delay;
+    if (trial.place == Place::Post) abort_after = gap[trial.on_read] + trial.delay;
+    PairSetup setup = [&](Probe& probe, PairTrial& t) {
       if (trial.on_read)
-        arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, trial.after, lag);
+        arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, abort_after, lag);
       else
-        arm_write_error(h, probe, trial.after, lag);
+        arm_write_error(h, probe, abort_after, lag);
+      if (trial.place != Place::Next) return;
+      std::function<void(const Flow&, uint64_t)> inner = probe.extra;
+      auto planned = std::make_shared<bool>(false);
+      probe.extra = [&, inner, planned](const Flow& f, uint64_t cycle) {
+        if (inner) inner(f, cycle);
+        if (*planned || !t.second_first_request) return;
+        probe.plan_abort(uint64_t(long(cycle) + trial.delay - long(lag)), kAbort);
+        *planned = true;
+      };
     };
-    plan.point = [&](const Flow& f) {
+    const PairTrial t = run_pair(kit, a, b, false, true, setup, [&](const Flow& f) {
       if (!h.hbm.timed.fired || !f.error || f.read_error != trial.on_read)
         throw TestFailure(format("test setup: the %s error was never sent", kind));
       if (f.abort_handshake <= h.hbm.timed.fired_cycle) throw TestFailure("test setup: the abort came first");
-      progress(format("  abort %llu cycles after the error, %s the completion",
-                      (unsigned long long)(f.abort_handshake - h.hbm.timed.fired_cycle),
-                      f.abort_handshake < f.irq_rise ? "before" : "after"));
       return lhj::AbortPoint::AfterError;
-    };
-    run_abort(kit, a, nullptr, plan);
+    });
     h.hbm.timed = TimedError{};
     h.hbm.hold_b = false;
-    kit.run_clean(format("clean job after the %s error", kind));
+
+    // Place the abort against the error, A's post and B's first write
+    const Flow& f = t.a;
+    const long from_error = long(f.abort_handshake) - long(f.error_cycle);
+    const long from_post = long(f.abort_handshake) - long(post_of(f));
+    gap[trial.on_read] = long(post_of(f)) - long(f.error_cycle);
+    progress(format("  abort %ld cycles after the error and %+ld from the post, next job %s", from_error, from_post,
+                    status_name(t.second.status)));
+    if (trial.place == Place::Error && from_error != trial.delay)
+      throw TestFailure(format("test setup: abort %ld cycles after the error, planned %ld", from_error, trial.delay));
+    if (from_post <= 0 && t.second.status != LHJ_STATUS_OK)
+      note(h, format("ABORT %ld cycles after a %s error and %+ld from the post ended the job behind it", from_error,
+                     kind, from_post));
+    if (trial.place == Place::Next && t.second.status != LHJ_STATUS_ABORTED)
+      note(h, format("ABORT after the first write of the job behind the %s error left that job %s", kind,
+                     status_name(t.second.status)));
+    if (trial.place == Place::Post) near_post[trial.on_read][from_post] += status_name(t.second.status)[0];
+    if (trial.place == Place::Next) kit.run_clean(format("clean job after the %s error", kind));
+  }
+
+  // Near the post the next job may only change from OK to ABORTED once, as the abort moves later
+  for (const bool on_read : {true, false}) {
+    std::string line;
+    bool aborted = false;
+    for (const auto& [offset, outcomes] : near_post[on_read]) {
+      line += format(" %+ld:%s", offset, outcomes.c_str());
+      if (aborted && outcomes.find('O') != std::string::npos)
+        note(h, format("ABORT %+ld cycles from the post of a job ended by an error left the next job OK after an "
+                       "earlier offset ended it",
+                       offset));
+      aborted = aborted || outcomes.find('A') != std::string::npos;
+    }
+    progress(format("next job by abort offset from the post of the %s error job (O for OK, A for ABORTED):%s",
+                    on_read ? "read" : "write", line.c_str()));
   }
   report_findings();
 }
