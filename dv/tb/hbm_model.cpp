@@ -75,12 +75,15 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
   out.aw_ready = !throttled(kChannelAw) || roll(config.ready_probability);
   out.w_ready = w_room && (!throttled(kChannelW) || roll(config.ready_probability));
 
-  // Pick a read burst
+  // Pick a read burst, keeping the oldest back while the mode or the hold asks
+  int withheld = -1;
+  if (hold_oldest_read || (config.oldest_read_last && reads_outstanding() > 1)) withheld = oldest_read();
   read_selected_ = read_active_;
   if (read_selected_ < 0 || config.interleave_reads) {
+    read_selected_ = read_active_ == withheld ? -1 : read_active_;
     uint64_t best_cycle = UINT64_MAX, best_sequence = UINT64_MAX;
     for (unsigned id = 0; id < kReadIds; ++id) {
-      if (read_queues_[id].empty()) continue;
+      if (read_queues_[id].empty() || int(id) == withheld) continue;
       const ReadBurst& head = read_queues_[id].front();
       if (head.ready_cycle > cycle) continue;
       if (head.ready_cycle < best_cycle || (head.ready_cycle == best_cycle && head.sequence < best_sequence)) {
@@ -204,6 +207,16 @@ void HbmModel::commit_write(uint64_t cycle) {
   uint64_t ready = cycle + latency();
   if (!queue.empty()) ready = std::max(ready, queue.back().ready_cycle);
   queue.push_back({resp, ready, burst.sequence});
+}
+
+// Each ID holds at most one outstanding burst, so the oldest heads its queue
+int HbmModel::oldest_read() const {
+  int oldest = -1;
+  for (unsigned id = 0; id < kReadIds; ++id) {
+    if (read_queues_[id].empty()) continue;
+    if (oldest < 0 || read_queues_[id].front().sequence < read_queues_[oldest].front().sequence) oldest = int(id);
+  }
+  return oldest;
 }
 
 size_t HbmModel::reads_outstanding() const {

@@ -65,6 +65,8 @@ struct HbmConfig {
   double gap_probability = 0.25;
   bool interleave_reads = false;
   unsigned channels = kChannelsAll;
+  // Return the oldest outstanding read burst only after every younger one
+  bool oldest_read_last = false;
   unsigned write_buffer_beats = 512;
   std::vector<AddressRange> mapped;
   std::vector<ErrorRule> errors;
@@ -102,6 +104,8 @@ class HbmModel {
 
   // Withhold every write response while set, so a test can release them in a cycle of its choice
   bool hold_b = false;
+  // Withhold the data of the oldest outstanding read burst while set
+  bool hold_oldest_read = false;
 
   void reset();
   void clear_logs();
@@ -144,6 +148,7 @@ class HbmModel {
   };
 
   unsigned latency();
+  int oldest_read() const;
   bool roll(double probability);
   uint8_t read_resp(const ReadBurst& burst, uint64_t beat_addr) const;
   uint8_t write_resp(const WriteBurst& burst, const std::vector<WriteBeat>& beats) const;

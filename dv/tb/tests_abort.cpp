@@ -1131,6 +1131,121 @@ void test_abort_meet_post(Harness& h) {
   report_findings();
 }
 
+// Abort with the oldest read burst returned last
+
+// The fabric holds back the first read burst of the count pass, so the 15
+// bursts behind it return and wait behind it in the read reorder buffer. The
+// trial then aborts while that burst is held, aborts one cycle before its last
+// beat, or answers its last beat with SLVERR and aborts a cycle later.
+enum class OldestLast { AbortHeld, AbortBeforeLastBeat, ErrorOnLastBeat };
+
+void oldest_trial(Kit& kit, OldestLast kind, const char* name) {
+  Harness& h = kit.h;
+  fixed_fabric(h);
+  h.hbm.config.oldest_read_last = true;
+  JobCase a = kit.prepare(kit.job(20000, LHJ_TUPLE_8, 6), name);
+  JobCase b = kit.prepare(kit.job(3000, LHJ_TUPLE_8, 6), format("job after '%s'", name));
+
+  // Fabric records at the abort or the error
+  struct Meeting {
+    uint64_t cycle = 0;
+    size_t oldest = SIZE_MAX;
+    size_t younger = 0;
+    size_t younger_open = 0;
+  };
+  auto meeting = std::make_shared<Meeting>();
+  auto take_records = [&h, meeting](uint64_t cycle) {
+    const std::vector<ReadRecord>& reads = h.hbm.reads();
+    meeting->cycle = cycle;
+    for (size_t i = 0; i < reads.size(); ++i) {
+      const bool open = !reads[i].done_cycle || reads[i].done_cycle >= cycle;
+      if (meeting->oldest == SIZE_MAX) {
+        if (open) meeting->oldest = i;
+        continue;
+      }
+      if (reads[i].cycle > cycle) continue;
+      ++meeting->younger;
+      if (open) ++meeting->younger_open;
+    }
+  };
+
+  Plan plan;
+  plan.watch_error = kind == OldestLast::ErrorOnLastBeat;
+  plan.wait = [&](Probe& probe) {
+    // Wait until the first burst is the only read outstanding, with 15 returned behind it
+    h.set_deadline(h.cycle() + 20000, "15 read bursts returned behind the held one");
+    while (true) {
+      const std::vector<ReadRecord>& reads = h.hbm.reads();
+      if (reads.size() >= kReadIds && !reads[0].done_cycle && h.hbm.reads_outstanding() == 1) break;
+      h.step();
+    }
+    h.set_deadline(h.cycle() + kit.bound(a.job), format("job '%s'", name));
+    const uint64_t now = h.cycle();
+    progress(format("[%llu] first read burst held with %zu returned behind it", (unsigned long long)now,
+                    h.hbm.reads().size() - 1));
+
+    // The held burst streams its 16 beats from the release, one per cycle
+    const uint64_t release = kind == OldestLast::AbortHeld ? now + 40 : now + 8;
+    const uint64_t last_beat = release + h.hbm.reads()[0].len;
+    if (kind == OldestLast::AbortHeld) probe.plan_abort(now + 8, kAbort);
+    if (kind == OldestLast::AbortBeforeLastBeat) probe.plan_abort(last_beat - 1, kAbort);
+    if (kind == OldestLast::ErrorOnLastBeat) {
+      // The abort follows the error, which keeps its code
+      probe.plan_abort(last_beat + 1, kAbort);
+      h.hbm.timed = TimedError{};
+      h.hbm.timed.armed = true;
+      h.hbm.timed.from_cycle = last_beat;
+      h.hbm.timed.on_read = true;
+    }
+    probe.extra = [&h, release, meeting, take_records, kind](const Flow& f, uint64_t cycle) {
+      if (cycle + 1 == release) h.hbm.hold_oldest_read = false;
+      const bool abort_now = f.abort_handshake == cycle && kind != OldestLast::ErrorOnLastBeat;
+      const bool error_now = f.error && f.error_cycle == cycle && kind == OldestLast::ErrorOnLastBeat;
+      if ((abort_now || error_now) && !meeting->cycle) take_records(cycle);
+    };
+  };
+  plan.point = [&](const Flow& f) {
+    if (kind != OldestLast::ErrorOnLastBeat) return lhj::AbortPoint::Running;
+    if (!f.error || !f.read_error) throw TestFailure("test setup: the read error was never sent");
+    return lhj::AbortPoint::AfterError;
+  };
+  h.hbm.hold_oldest_read = true;
+  const Flow flow = run_abort(kit, a, &b, plan);
+  h.hbm.config.oldest_read_last = false;
+  h.hbm.hold_oldest_read = false;
+  h.hbm.timed = TimedError{};
+
+  // Show from the fabric records that the meeting happened
+  const std::vector<ReadRecord>& reads = h.hbm.reads();
+  if (!meeting->cycle) throw TestFailure("test setup: no abort or error seen");
+  progress(format("  at cycle %llu: burst %zu open, %zu younger bursts issued of which %zu open, burst 0 returned at "
+                  "%llu, last R beat at %llu",
+                  (unsigned long long)meeting->cycle, meeting->oldest, meeting->younger, meeting->younger_open,
+                  (unsigned long long)reads[0].done_cycle, (unsigned long long)flow.last_read));
+  if (meeting->oldest != 0 || meeting->younger != kReadIds - 1 || meeting->younger_open)
+    throw TestFailure("test setup: the oldest burst was not the only one outstanding behind 15 returned bursts");
+  for (const ReadRecord& r : reads)
+    if (r.done_cycle > reads[0].done_cycle && r.cycle < reads[0].done_cycle)
+      throw TestFailure("test setup: a burst issued before the oldest returned came back after it");
+  if (kind == OldestLast::ErrorOnLastBeat && flow.error_cycle != reads[0].done_cycle)
+    throw TestFailure(format("test setup: the error went out at cycle %llu, the last beat of the oldest burst at %llu",
+                             (unsigned long long)flow.error_cycle, (unsigned long long)reads[0].done_cycle));
+  if (kind == OldestLast::AbortBeforeLastBeat && flow.abort_handshake + 1 != reads[0].done_cycle)
+    throw TestFailure(format("test setup: abort handshake at cycle %llu, the last beat of the oldest burst at %llu",
+                             (unsigned long long)flow.abort_handshake, (unsigned long long)reads[0].done_cycle));
+  if (flow.ars != kReadIds) note(h, format("'%s' issued %llu read bursts, the 16 of the meeting expected", name,
+                                           (unsigned long long)flow.ars));
+}
+
+void test_abort_oldest_last(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  oldest_trial(kit, OldestLast::AbortHeld, "abort with the oldest read burst held");
+  oldest_trial(kit, OldestLast::AbortBeforeLastBeat, "abort one cycle before the last beat of the oldest burst");
+  oldest_trial(kit, OldestLast::ErrorOnLastBeat, "SLVERR on the last beat of the oldest burst");
+  report_findings();
+}
+
 const RegisterTests registration{
     {"abort_phases", "ABORT in the count pass, prefix, scatter, drain, settle and metadata", test_abort_phases},
     {"abort_fetch", "ABORT swept over the fetch and validation of a job", test_abort_fetch},
@@ -1139,6 +1254,7 @@ const RegisterTests registration{
     {"abort_meet_error", "ABORT in the cycle of a read or write error response", test_abort_meet_error},
     {"abort_after_error", "ABORT while a job ends after a read or write error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
+    {"abort_oldest_last", "ABORT and an error with the oldest read burst returned last", test_abort_oldest_last},
     {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
     {"paged_abort_invalid", "paged build: ABORT during the fetch of invalid descriptors", test_abort_invalid},
