@@ -1246,6 +1246,93 @@ void test_abort_oldest_last(Harness& h) {
   report_findings();
 }
 
+// Abort in the first cycle of the scatter pass
+
+// The scatter pass starts in a cycle after the last beat of the count pass
+// and no later than its first read, so a sweep of the abort handshake over
+// every cycle from the last beat to that read meets the start in exactly one
+// trial. The fabric is fixed and the input ends on a burst boundary, so the
+// last burst's beats arrive back to back and the last beat is known 15 cycles
+// ahead.
+void test_abort_phase_start(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  const unsigned lag = write_lag(h);
+  const unsigned bits = unsigned(h.plusarg("bits", 4));
+  fixed_fabric(h);
+  lhj::Job base = kit.job(2048, LHJ_TUPLE_8, bits);
+  base.in_addr &= ~uint64_t(511);
+  fill(h, base);
+  const uint64_t bursts = pass_bursts(base);
+
+  // Find the first read of the scatter pass after the last beat of the count pass
+  long first_read = 0;
+  {
+    Probe probe(h, base, false);
+    uint64_t scatter_ar = 0, count_end = 0;
+    probe.extra = [&](const Flow& f, uint64_t cycle) {
+      if (!count_end && f.read_beats == f.beats) count_end = cycle;
+      if (!scatter_ar && f.ars > bursts) scatter_ar = cycle;
+    };
+    run_checked(h, base, "reference run for the scatter start");
+    first_read = long(scatter_ar) - long(count_end);
+    if (!scatter_ar || !count_end || first_read < 1)
+      throw TestFailure("test setup: the reference run shows no second pass after the first");
+  }
+  progress(format("reference: first read of the scatter pass %ld cycles after the last beat of the count pass",
+                  first_read));
+
+  // Sweep the abort from one cycle before the last beat to one cycle after the first scatter read
+  std::string line;
+  for (long offset = -1; offset <= first_read + 1; ++offset) {
+    lhj::Job again = base;
+    again.tag = new_tag();
+    JobCase a = kit.prepare(again, format("abort %+ld cycles from the last beat of the count pass", offset));
+    JobCase b = kit.prepare(kit.job(256, LHJ_TUPLE_8, bits), "job after the abort at the scatter start");
+    uint64_t planned_last = 0;
+    uint64_t scatter_ar = 0, count_end = 0;
+    Plan plan;
+    plan.point = running;
+    plan.wait = [&](Probe& probe) {
+      probe.extra = [&](const Flow& f, uint64_t cycle) {
+        if (!count_end && f.read_beats == f.beats) count_end = cycle;
+        if (!scatter_ar && f.ars > bursts) scatter_ar = cycle;
+        if (planned_last || f.read_beats + 15 != f.beats) return;
+        planned_last = cycle + 15;
+        probe.plan_abort(uint64_t(long(planned_last) + offset - long(lag)), kAbort);
+      };
+    };
+    const Flow f = run_abort(kit, a, &b, plan);
+    if (count_end != planned_last)
+      throw TestFailure(format("test setup: last beat of the count pass at %llu, expected at %llu",
+                               (unsigned long long)count_end, (unsigned long long)planned_last));
+    const long measured = long(f.abort_handshake) - long(count_end);
+    if (measured != offset)
+      throw TestFailure(format("test setup: abort %ld cycles from the last beat, planned %ld", measured, offset));
+    const long read_at = scatter_ar ? long(scatter_ar) - long(count_end) : LONG_MAX;
+    if (scatter_ar && read_at != first_read)
+      throw TestFailure(format("test setup: first scatter read %ld cycles after the last beat, the reference gave %ld",
+                               read_at, first_read));
+
+    // A read of the scatter pass may only follow an abort in the cycle before it
+    if (scatter_ar && offset + 1 < first_read)
+      note(h, format("abort %+ld cycles from the last beat: scatter read presented %ld cycles after it", offset,
+                     read_at - offset));
+    if (offset + 1 == first_read && !scatter_ar)
+      progress("  abort one cycle before the first scatter read: that read was withheld");
+    if (f.data_aws || f.meta_aws)
+      note(h, format("abort %+ld cycles from the last beat of the count pass: %llu writes issued", offset,
+                     (unsigned long long)(f.data_aws + f.meta_aws)));
+    line += format(" %+ld:%s/%llu", offset, scatter_ar ? "read" : "none",
+                   (unsigned long long)(f.irq_rise - f.abort_handshake));
+  }
+  progress(format("scatter read and cycles from abort to irq_o, by abort offset from the last beat:%s", line.c_str()));
+  progress(format("[%llu] the scatter pass starts in one of the %ld cycles after the last beat swept above, so one "
+                  "abort met its first cycle",
+                  (unsigned long long)h.cycle(), first_read));
+  report_findings();
+}
+
 const RegisterTests registration{
     {"abort_phases", "ABORT in the count pass, prefix, scatter, drain, settle and metadata", test_abort_phases},
     {"abort_fetch", "ABORT swept over the fetch and validation of a job", test_abort_fetch},
@@ -1254,6 +1341,7 @@ const RegisterTests registration{
     {"abort_meet_error", "ABORT in the cycle of a read or write error response", test_abort_meet_error},
     {"abort_after_error", "ABORT while a job ends after a read or write error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
+    {"abort_phase_start", "ABORT swept over the start of the scatter pass", test_abort_phase_start},
     {"abort_oldest_last", "ABORT and an error with the oldest read burst returned last", test_abort_oldest_last},
     {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
