@@ -197,10 +197,26 @@ void Probe::observe(const PortSample& s, uint64_t cycle) {
 // Page ring
 
 lhj::RingPage PageRing::push_new(unsigned code) {
-  const lhj::RingPage page{next_page_, code};
-  next_page_ += 4096ull << code;
+  const lhj::RingPage page = reserve(code);
   push(page);
   return page;
+}
+
+lhj::RingPage PageRing::reserve(unsigned code) {
+  const lhj::RingPage page{next_page_, code};
+  next_page_ += 4096ull << code;
+  return page;
+}
+
+void PageRing::record(const lhj::RingPage& page) {
+  mirror_.queued.push_back(page);
+  mirror_.offered.push_back(page);
+  mirror_.push_high = LHJ_PAGE_PUSH_HI(page.addr);
+}
+
+void PageRing::forget(const lhj::RingPage& page) {
+  forget_page(mirror_, page);
+  mirror_.offered.assign(mirror_.queued.begin(), mirror_.queued.end());
 }
 
 void PageRing::push(const lhj::RingPage& page) {

@@ -118,6 +118,11 @@ class PageRing {
   explicit PageRing(Harness& h) : h_(h) { mirror_.push_high = ~0u; }
 
   lhj::RingPage push_new(unsigned code);
+  // A fresh page address, for a push that the test writes itself
+  lhj::RingPage reserve(unsigned code);
+  // Enter a page in the mirror that the test pushes, or remove one it discards, by planned writes
+  void record(const lhj::RingPage& page);
+  void forget(const lhj::RingPage& page);
   void push(const lhj::RingPage& page);
   void discard_head();
   unsigned count();

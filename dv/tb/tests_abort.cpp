@@ -1333,6 +1333,110 @@ void test_abort_phase_start(Harness& h) {
   report_findings();
 }
 
+// Abort meeting a page push
+
+// A job with four 4 KB pages waits for a fifth on an empty ring, or behind an
+// 8 KB head page. A planned PAGE_PUSH_LO, or a PAGE_DISCARD of the 8 KB page,
+// then puts a usable page at the head, and ABORT follows 1 to 32 cycles after
+// its handshake. The job may take that page or leave it, and PAGE_COUNT after
+// the completion says which.
+struct PushTrial {
+  long offset = 0;
+  bool taken = false;
+  bool written = false;
+};
+
+PushTrial push_trial(Kit& kit, bool discard, long delay, unsigned lag) {
+  Harness& h = kit.h;
+  fixed_fabric(h);
+  while (kit.ring.queued()) kit.ring.discard_head();
+  const char* how = discard ? "discard" : "push";
+  JobCase a = kit.prepare(kit.job(2000, LHJ_TUPLE_8, 5, LHJ_PAGE_4K),
+                          format("abort %ld cycles after the %s that ends a page wait", delay, how));
+  if (a.expected.pages_needed <= 5) throw TestFailure("test setup: the job fits in five pages");
+  for (int i = 0; i < 4; ++i) kit.ring.push_new(LHJ_PAGE_4K);
+
+  // The page that ends the wait is in the mirror from the start, and the 8 KB page never is
+  lhj::RingPage odd{};
+  lhj::RingPage page{};
+  if (discard) {
+    odd = kit.ring.push_new(LHJ_PAGE_8K);
+    page = kit.ring.push_new(LHJ_PAGE_4K);
+    kit.ring.forget(odd);
+  } else {
+    page = kit.ring.reserve(LHJ_PAGE_4K);
+    kit.ring.record(page);
+  }
+
+  size_t release = 0;
+  Plan plan;
+  plan.point = running;
+  plan.wait = [&](Probe& probe) {
+    wait_stalled(kit, probe, discard ? "behind an 8K page" : "on an empty ring");
+    const uint32_t status = h.read_reg(LHJ_REG_STATUS);
+    const unsigned count = kit.ring.count();
+    if (!(status & LHJ_STATUS_BUSY) || bool(status & LHJ_STATUS_PAGE_WAIT) != discard || count != (discard ? 2u : 0u))
+      throw TestFailure(format("test setup: the job waits with STATUS %s and PAGE_COUNT %u", hex(status).c_str(),
+                               count));
+    const uint64_t now = h.cycle();
+    if (discard) {
+      release = probe.plan(LHJ_REG_PAGE_DISCARD, 1, now + 8);
+    } else {
+      probe.plan(LHJ_REG_PAGE_PUSH_HI, LHJ_PAGE_PUSH_HI(page.addr), now + 2);
+      release = probe.plan(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code), now + 8);
+    }
+    probe.plan_abort(now + 8 + lag + uint64_t(delay), kAbort);
+  };
+
+  // Place the abort against the handshake that ended the wait
+  uint64_t ended = 0;
+  plan.wait = [&, wait = plan.wait](Probe& probe) {
+    wait(probe);
+    probe.extra = [&](const Flow&, uint64_t) {
+      if (!ended && probe.write(release).accepted) ended = probe.write(release).handshake;
+    };
+  };
+  const Flow f = run_abort(kit, a, nullptr, plan);
+  PushTrial t;
+  t.offset = long(f.abort_handshake) - long(ended);
+  for (const WriteRecord& w : h.hbm.writes())
+    if (w.addr >= page.addr && w.addr < page.addr + 4096) t.written = true;
+  t.taken = kit.ring.count() == 0;
+  if (!ended || t.offset < 1 || t.offset > 32)
+    throw TestFailure(format("test setup: abort %ld cycles after the %s handshake", t.offset, how));
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after the abort");
+  return t;
+}
+
+void test_paged_abort_push(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  const unsigned lag = write_lag(h);
+  for (const bool discard : {false, true}) {
+    std::vector<long> delays;
+    if (discard)
+      delays = {1, 2, 4, 8, 16, 24, 32};
+    else
+      for (long delay = 1; delay <= 32; ++delay) delays.push_back(delay);
+    std::string line;
+    unsigned taken = 0, written = 0, trials = 0;
+    for (long delay : delays) {
+      const PushTrial t = push_trial(kit, discard, delay, lag);
+      line += format(" %ld:%s", t.offset, t.written ? "written" : t.taken ? "taken" : "left");
+      taken += t.taken;
+      written += t.written;
+      if (++trials % 8 == 0) kit.run_clean("clean job after aborts that met a page push");
+    }
+    progress(format("page after an abort by cycles from the %s handshake:%s", discard ? "PAGE_DISCARD" : "PAGE_PUSH_LO",
+                    line.c_str()));
+    progress(format("[%llu] %zu aborts within 32 cycles of the %s that ended the wait: page taken %u times, written %u "
+                    "times",
+                    (unsigned long long)h.cycle(), delays.size(), discard ? "discard" : "push", taken, written));
+  }
+  kit.run_clean("clean job after the aborts that met a page push");
+  report_findings();
+}
+
 const RegisterTests registration{
     {"abort_phases", "ABORT in the count pass, prefix, scatter, drain, settle and metadata", test_abort_phases},
     {"abort_fetch", "ABORT swept over the fetch and validation of a job", test_abort_fetch},
@@ -1352,6 +1456,8 @@ const RegisterTests registration{
     {"paged_abort_after_error", "paged build: ABORT while a job ends after a read or write error",
      test_abort_after_error},
     {"paged_abort_meet_post", "paged build: ABORT in the cycle of the completion post", test_abort_meet_post},
+    {"paged_abort_push", "paged build: ABORT within 32 cycles of a push or discard that ends a page wait",
+     test_paged_abort_push},
 };
 
 }  // namespace
