@@ -997,6 +997,7 @@ void test_abort_after_error(Harness& h) {
 
 struct PostTrial {
   long offset = 0;
+  long irq = 0;
   uint8_t status = 0;
   uint8_t model_status = 0;
   unsigned left = 0;
@@ -1052,6 +1053,7 @@ PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long 
     h.clear_deadline();
     flow = probe.flow;
     t.offset = long(probe.write(index).handshake) - long(last_seen);
+    t.irq = long(flow.irq_rise) - long(last_seen);
     if (last_seen != last || t.offset != offset)
       throw TestFailure(format("test setup: write handshake at %llu and last response at %llu, planned %llu and %llu",
                                (unsigned long long)probe.write(index).handshake, (unsigned long long)last_seen,
@@ -1097,8 +1099,12 @@ void test_abort_meet_post(Harness& h) {
 
   // Find the post as the last offset where a pop on the empty queue leaves the record
   std::map<long, bool> left;
-  for (long offset = -4; offset <= 32; ++offset)
-    left[offset] = post_trial(kit, lag, LHJ_REG_CPL_POP, 1, offset).left == 1;
+  std::map<long, long> irq;
+  for (long offset = -4; offset <= 32; ++offset) {
+    const PostTrial t = post_trial(kit, lag, LHJ_REG_CPL_POP, 1, offset);
+    left[offset] = t.left == 1;
+    irq[offset] = t.irq;
+  }
   long post = LONG_MIN;
   bool cleared = false;
   std::string line;
@@ -1110,7 +1116,17 @@ void test_abort_meet_post(Harness& h) {
   }
   progress(format("record left by a pop on the empty queue, by offset:%s", line.c_str()));
   if (post == LONG_MIN || !cleared) throw TestFailure("test setup: the pop sweep found no post");
-  progress(format("[%llu] the post is %ld cycles after the last write response", (unsigned long long)h.cycle(), post));
+  progress(format("[%llu] the pop that meets the post has its handshake %ld cycles after the last write response, so "
+                  "the post is %ld cycles after it",
+                  (unsigned long long)h.cycle(), post, post + 2));
+
+  // The post acts two cycles after the pop handshake that meets it, and irq_o
+  // rises two cycles after the post, through EVENTS and its own register
+  for (const auto& [offset, rise] : irq)
+    if (rise != post + 2 + long(kIrqLag))
+      note(h, format("irq_o rose %ld cycles after the last write response with the pop at %+ld, and the post at %+ld "
+                     "gives %ld",
+                     rise, offset, post + 2, post + 2 + long(kIrqLag)));
 
   // Abort around the post, where an abort before it gives ABORTED
   std::vector<long> offsets;

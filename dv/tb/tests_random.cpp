@@ -23,13 +23,19 @@ constexpr uint64_t kAddressLimit = 1ull << 48;
 constexpr unsigned kDefaultJobs = 50;
 constexpr unsigned kPostCycles = 16;
 
-// The completion sets EVENTS bit 0, and irq_o follows EVENTS a cycle later,
-// so irq_o rises two cycles after the post. One more cycle is allowed for an
-// EVENTS bit that is set the cycle after the post.
-constexpr unsigned kIrqLag = 3;
+// The post sets EVENTS bit 0 for the next cycle, and irq_o follows EVENTS a
+// cycle later, so irq_o rises exactly two cycles after the post.
+constexpr unsigned kIrqLag = 2;
+
+// ABORT meeting the post leaves the job its own status when its handshake
+// falls in the cycle of the post or in one of the two cycles before it
+constexpr unsigned kPostWindow = 2;
 
 enum class Keys { Uniform, Zipf, Hot, Single };
 enum class Fault { None, ReadError, WriteError, BothErrors, Reset };
+
+// ABORT written while no job runs
+enum class IdleAbort { None, BeforeSubmit, Held, BeforePop };
 
 const char* keys_text(Keys keys) {
   switch (keys) {
@@ -62,6 +68,7 @@ struct Draw {
   uint8_t error_resp = kRespSlverr;
   bool abort = false;
   uint64_t abort_delay = 0;
+  IdleAbort idle_abort = IdleAbort::None;
   unsigned page_level = lhj::kPageRingDepth;
   unsigned extra_pages = 0;
 };
@@ -165,12 +172,14 @@ HbmConfig draw_fabric(Harness& h) {
   f.ready_probability = 0.3 + 0.6 * h.rng.unit();
   f.gap_probability = 0.1 + 0.4 * h.rng.unit();
   f.interleave_reads = h.rng.below(2) != 0;
+  f.oldest_read_last = h.rng.below(10) == 0;
   return f;
 }
 
 std::string fabric_text(const HbmConfig& f) {
   std::string text = f.fixed_latency ? format("latency %u", f.fixed_cycles)
                                      : format("latency %u to %u", f.min_latency, f.max_latency);
+  if (f.oldest_read_last) text += ", oldest read last";
   if (!f.channels) return text + ", no backpressure";
   std::string channels;
   const char* names[] = {"AR", "AW", "W", "R", "B"};
@@ -221,6 +230,10 @@ Draw draw_job(Harness& h) {
   d.abort = state.abort_enabled && d.fault != Fault::Reset && h.rng.below(7) == 0;
   d.abort_delay = h.rng.below(4) == 0 ? h.rng.below(40) : h.rng.below(span);
   if (d.abort || d.fault != Fault::None) j.irq = true;
+  if (state.abort_enabled && d.fault != Fault::Reset && h.rng.below(5) == 0) {
+    static const IdleAbort kinds[] = {IdleAbort::BeforeSubmit, IdleAbort::Held, IdleAbort::BeforePop};
+    d.idle_abort = kinds[h.rng.below(3)];
+  }
   if (state.paged) {
     d.page_level = h.rng.below(4) == 0 ? 1 + unsigned(h.rng.below(8)) : lhj::kPageRingDepth;
     d.extra_pages = unsigned(h.rng.below(3));
@@ -254,6 +267,34 @@ void fill_keys(Harness& h, const Draw& d) {
     const uint64_t addr = j.in_addr + uint64_t(i) * j.tuple_bytes();
     for (unsigned b = 0; b < j.key_bytes(); ++b) h.memory.write(addr + b, uint8_t(key >> (8 * b)));
   }
+}
+
+const char* idle_text(IdleAbort kind) {
+  switch (kind) {
+    case IdleAbort::None: return "";
+    case IdleAbort::BeforeSubmit: return ", idle ABORT before the submit";
+    case IdleAbort::Held: return ", ABORT with the job held by ENABLE";
+    case IdleAbort::BeforePop: return ", idle ABORT before the pop";
+  }
+  return "";
+}
+
+// Write ABORT while no job runs and check that nothing changes
+void idle_abort(Harness& h, uint32_t control, unsigned waiting, unsigned records, const char* when) {
+  const size_t reads = h.hbm.reads().size(), writes = h.hbm.writes().size();
+  const uint64_t valid_cycles = h.checker.request_valid_cycles;
+  const uint64_t handshake = timed_write(h, LHJ_REG_CONTROL, control);
+  h.step(24);
+  progress(format("[%llu] ABORT %s, handshake at cycle %llu", (unsigned long long)h.cycle(), when,
+                  (unsigned long long)handshake));
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY, 0, format("STATUS after ABORT %s", when));
+  expect_reg(h, LHJ_REG_RING_COUNT, 0x7F, waiting, format("RING_COUNT after ABORT %s", when));
+  expect_reg(h, LHJ_REG_CPL_COUNT, 0x7F, records, format("CPL_COUNT after ABORT %s", when));
+  expect_reg(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, control & LHJ_CONTROL_ENABLE,
+             format("CONTROL after ABORT %s", when));
+  if (h.hbm.reads().size() != reads || h.hbm.writes().size() != writes ||
+      h.checker.request_valid_cycles != valid_cycles)
+    h.fail(format("memory requests after ABORT %s", when));
 }
 
 // One job
@@ -297,25 +338,23 @@ void drop_leftovers(Harness& h, unsigned page_code) {
                 h.hbm.reads().size(), h.hbm.writes().size(), (unsigned long long)last_ar, (unsigned long long)last_aw));
 }
 
-// Status the specification gives for what the ports showed
-struct Verdict {
-  uint8_t status;
-  bool either_ok = false;
-};
-
-Verdict expected_status(const JobCase& c, const Outcome& o) {
-  if (c.expected.status != LHJ_STATUS_OK) return {c.expected.status};
+// Status the specification gives for what the ports showed. The post is
+// found from irq_o, which every job with an error or an abort asks for.
+uint8_t expected_status(Harness& h, const JobCase& c, const Outcome& o) {
+  if (c.expected.status != LHJ_STATUS_OK) return c.expected.status;
   const Watch& w = state.watch;
   uint64_t error = 0;
-  uint8_t code = LHJ_STATUS_OK;
+  uint8_t own = LHJ_STATUS_OK;
   if (w.first_read_error && (!w.first_write_error || w.first_read_error <= w.first_write_error))
-    error = w.first_read_error, code = LHJ_STATUS_READ_ERROR;
+    error = w.first_read_error, own = LHJ_STATUS_READ_ERROR;
   else if (w.first_write_error)
-    error = w.first_write_error, code = LHJ_STATUS_WRITE_ERROR;
-  if (error && (!o.abort_cycle || error <= o.abort_cycle)) return {code};
-  if (!o.abort_cycle) return {LHJ_STATUS_OK};
-  if (w.irq_rise && w.irq_rise < o.abort_cycle) return {LHJ_STATUS_OK};
-  return {LHJ_STATUS_ABORTED, w.irq_rise && w.irq_rise <= o.abort_cycle + kIrqLag};
+    error = w.first_write_error, own = LHJ_STATUS_WRITE_ERROR;
+  if (!o.abort_cycle) return own;
+  if (!w.irq_rise) h.fail("irq_o never rose for a job with an ABORT write");
+  const uint64_t post = w.irq_rise - kIrqLag;
+  if (o.abort_cycle + kPostWindow >= post) return own;
+  if (error && error <= o.abort_cycle) return own;
+  return LHJ_STATUS_ABORTED;
 }
 
 void check_contiguous(Harness& h, JobCase& c, bool clean) {
@@ -455,10 +494,10 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   const bool valid = lhj::validate(j, kPartitionBitsMax, state.paged ? lhj::Build::Paged : lhj::Build::Contiguous) ==
                      LHJ_STATUS_OK;
   if (valid) fill_keys(h, d);
-  progress(format("[%llu] job %u of %u: %s%s, %s keys, %s, fault %s%s", (unsigned long long)h.cycle(), index + 1,
+  progress(format("[%llu] job %u of %u: %s%s, %s keys, %s, fault %s%s%s", (unsigned long long)h.cycle(), index + 1,
                   total, describe(j).c_str(), state.paged ? format(" page code %u", j.page_code).c_str() : "",
                   keys_text(d.keys), fabric_text(d.fabric).c_str(), fault_text(d.fault),
-                  d.abort ? ", abort" : ""));
+                  d.abort ? ", abort" : "", idle_text(d.idle_abort)));
 
   JobCase c = state.paged ? JobCase{} : prepare(h, j, format("random %u", index + 1));
   if (state.paged) {
@@ -487,10 +526,21 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   Outcome o;
   const uint64_t limit = h.cycle() + job_bound(d, supply.size()) + 8 * supply.size();
   h.set_deadline(limit + 20000, format("random job %u", index + 1));
+  if (d.idle_abort == IdleAbort::BeforeSubmit) {
+    idle_abort(h, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, 0, 0, "with no job");
+    expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR, 0, "EVENTS after ABORT with no job");
+  }
+  if (d.idle_abort == IdleAbort::Held) h.write_reg(LHJ_REG_CONTROL, 0);
   if (c.noise)
     h.submit(noisy_descriptor(h, j));
   else
     h.submit(j);
+
+  // Hold the job in the ring, which an ABORT must leave there
+  if (d.idle_abort == IdleAbort::Held) {
+    idle_abort(h, LHJ_CONTROL_ABORT, 1, 0, "with ENABLE clear and the job waiting");
+    h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  }
   const uint64_t submitted = h.cycle();
   if (d.fault == Fault::ReadError || d.fault == Fault::WriteError || d.fault == Fault::BothErrors) {
     h.hbm.timed.armed = true;
@@ -537,6 +587,9 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   h.checker.watch_abort = false;
   if (o.reset_cycle) return -1;
 
+  // The record must keep its status through an ABORT written after the post
+  if (d.idle_abort == IdleAbort::BeforePop) idle_abort(h, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, 0, 1, "behind the post");
+
   // Take the completion
   if (h.hbm.reads_outstanding() || h.hbm.writes_outstanding() || h.checker.aw_without_data() ||
       h.checker.w_without_address())
@@ -545,18 +598,19 @@ int run_job(Harness& h, unsigned index, unsigned total) {
   o.record = h.pop_completion();
   o.done_cycle = h.cycle();
   const Watch& w = state.watch;
-  const Verdict verdict = expected_status(c, o);
-  const bool took_ok = verdict.either_ok && o.record.status == LHJ_STATUS_OK;
-  const uint8_t status = took_ok ? LHJ_STATUS_OK : verdict.status;
+  const uint8_t status = expected_status(h, c, o);
   const uint32_t count = status == LHJ_STATUS_OK ? j.length : 0;
-  progress(format("[%llu] done: status 0x%02x count %u, expected 0x%02x%s, irq_o rose at %llu",
-                  (unsigned long long)o.done_cycle, o.record.status, o.record.count, verdict.status,
-                  verdict.either_ok ? " or 0x00" : "", (unsigned long long)w.irq_rise));
+  const std::string placed =
+      o.abort_cycle && w.irq_rise
+          ? format(" (ABORT handshake at cycle %llu, %lld cycles from the post)", (unsigned long long)o.abort_cycle,
+                   (long long)o.abort_cycle - (long long)(w.irq_rise - kIrqLag))
+          : "";
+  progress(format("[%llu] done: status 0x%02x count %u, expected 0x%02x, irq_o rose at %llu%s",
+                  (unsigned long long)o.done_cycle, o.record.status, o.record.count, status,
+                  (unsigned long long)w.irq_rise, placed.c_str()));
   if (o.record.tag != j.tag || o.record.status != status || o.record.count != count)
     h.fail(format("completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x count %u%s", o.record.tag,
-                  o.record.status, o.record.count, j.tag, status, count,
-                  o.abort_cycle ? format(" (ABORT written at cycle %llu)", (unsigned long long)o.abort_cycle).c_str()
-                                : ""));
+                  o.record.status, o.record.count, j.tag, status, count, placed.c_str()));
 
   // Check the interrupt, the post time and the events
   if (j.irq) {
