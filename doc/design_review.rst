@@ -109,17 +109,17 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - ``ABORT`` with its handshake in the cycle in which hist pulses ``prefix_done``. The request reaches the first cycle of ``PHASE_SCATTER``, so rd sees ``abort_i`` and ``phase_start_i`` together, and the plan did not say which wins. No error response can meet that cycle, because nothing is outstanding in the prefix. If the start wins, rd issues the first read of the pass after the abort and reads the whole input while ctrl waits in ``PHASE_ABORT``, thousands of cycles past the bound.
      - protocol violation, bound missed
      - ctrl withholds ``phase_start_o`` in any cycle in which it raises ``abort_o``, so no unit sees a phase start together with an abort from ``ABORT``. An error response in the first cycle of ``PHASE_DRAIN`` or ``PHASE_META`` still reaches the units beside the start, and rd and fill check ``abort_i`` on their own starts for it. Aborts swept over the end of the prefix in a trial run showed no read of the pass after the abort other than the one of C6, but the sweep did not confirm that it met the start cycle.
-     - no test yet (``abort_fetch`` meets the start of ``PHASE_CLEAR`` and ``PHASE_HIST``, but no test meets the start of ``PHASE_SCATTER``)
+     - top ``abort_phase_start``, which sweeps ``ABORT`` over every cycle from the last beat of the count pass to the first read of the scatter pass, so one trial meets the start of ``PHASE_SCATTER``
    * - C4
      - A fabric that reorders across IDs returns the oldest of 16 read bursts last, so its slot heads the reorder buffer with 15 slots of 16 beats behind it. The plan frees a slot only when its last beat leaves through the rotator, one beat per cycle, and says only that rd drops the data after an abort. An error on the last beat of the oldest burst then leaves rd busy for about 240 cycles after the last R beat, where the bound allows 16. An ``ABORT`` just before that beat does the same.
      - bound missed
      - rd drops the beats of its reorder buffer at the abort and frees a slot in the cycle its last beat is accepted, which the microarchitecture now states. Six aborts in the count pass on the fabric with random latency completed 6 cycles after the last R beat in a trial run, so the RTL appears to do so.
-     - no test yet (every abort test runs on the fixed fabric, which returns bursts in order)
+     - top ``abort_oldest_last``, on a fabric that returns the oldest burst last
    * - C5
      - Paged build. A job waits on an empty ring, a page is pushed, and ``ABORT`` follows a few cycles later. The job may take the page in the 32 cycles that the waiting write is allowed, and the plan drops the waiting write either way, so ``PAGE_COUNT`` after the completion reads 0 or 1. The interface gave no outcome and did not say that the order was free.
      - unspecified outcome
      - A row states that after a push or ``PAGE_DISCARD`` that puts a usable page at the head, an abort within 32 cycles may find the page taken, possibly without a write, and that ``PAGE_COUNT`` tells you which. This is a change of the documents only.
-     - no test yet (``paged_abort_phases`` pushes its page only after the abort)
+     - paged ``paged_abort_push``
    * - C6
      - ``ABORT`` with its handshake one cycle before rd presents a read. Units see the registered request in the cycle after the handshake, but rd issues a read from registered state alone, so its ARVALID for that cycle was set at the end of the handshake cycle and rises after the handshake, which the interface forbids. With the abort one cycle before the first read of a job, the job makes a memory request although the abort came first. flush does the same with AWVALID in the drain.
      - protocol violation

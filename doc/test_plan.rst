@@ -268,7 +268,7 @@ with the first.
      - a reference job gives the first ARVALID after the ``SUBMIT`` handshake. ``ABORT`` is then handed over at every offset from the ``SUBMIT`` handshake to two cycles past that read, one job per offset. An abort before the take leaves the job ``OK``, and every later one gives ``ABORTED``, so the outcome may change once. An abort two or more cycles before the reference's first read must give ``ABORTED`` without any memory request, and at least one offset must do so. A job aborted without memory requests takes no page.
      - engine control
    * - ``abort_invalid``, ``paged_abort_invalid``
-     - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, with ``ABORT`` at offsets 0 to 12 from the ``SUBMIT`` handshake. Every one must complete with its validation code and make no memory request.
+     - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, each held in the ring with ``ENABLE`` clear and a zero-length job of 16 partitions behind it. A run without ``ABORT`` gives the post of the invalid job (from ``irq_o``) and the first write of the job behind it, both counted from the handshake of the ``ENABLE`` write that starts them. ``ABORT`` is then written at every offset from that handshake to 8 cycles past the post, and at 2 cycles before to 2 after the first write, one pair of jobs per offset. The invalid job must complete with its validation code and make no memory request. The job behind it must complete ``OK`` when the abort came in or before the post, and ``ABORTED`` when it came at or after its first write, and its outcome may change once along the sweep. An aborted second job must newly assert no request from the second cycle after the handshake, and have no read or write open at its completion. Because only a live abort ends the second job, an ``ABORT`` that the block ignores fails the test.
      - engine control
    * - ``abort_idle``, ``paged_abort_idle``
      - ``ABORT`` with no job, and again right after a completion, leaves ``STATUS``, ``CPL_COUNT`` and ``EVENTS`` at zero and makes no request, and a clean job follows. With ``ENABLE`` clear, ``ABORT`` leaves two waiting descriptors in the ring, and they complete ``OK`` in order once ``ENABLE`` is set.
@@ -277,11 +277,20 @@ with the first.
      - a timed SLVERR on an R beat in the first quarter of the input, then a timed DECERR on a B response once 50 output writes are issued (the write responses are held for 40 cycles and the error goes out on the first one released). For each, ``ABORT`` is planned 3 cycles before the error to 3 after, with four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later the error code. At least two trials of each kind must meet the error in one cycle.
      - engine control
    * - ``abort_after_error``, ``paged_abort_after_error``
-     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each, and a timed DECERR on a B response, placed as in ``abort_meet_error``, with ``ABORT`` 1, 4 and 64 cycles later. Every job must complete with the error code.
+     - a 4,000-tuple job with a timed SLVERR on an R beat of the scatter pass (the pass in the paged build) and a zero-length job of 16 partitions behind it. ``ABORT`` comes 1, 2, 16 and 64 cycles after the error, at -3 to +3 cycles from the post that the previous trial gives, and one cycle after the first write of the job behind. A timed DECERR on a B response, placed as in ``abort_meet_error``, is followed by ``ABORT`` 1 and 64 cycles later, at -2, 0 and +2 from the expected post, and after the next job's first write. The job with the error must complete with its code within the bound, measured from the error. The job behind it must complete ``OK`` when the abort came in or before the post of the first, and ``ABORTED`` when the abort followed its first write. The offsets from the post are measured on ``irq_o``, and along them the outcome of the second job may change once. An ``ABORT`` that the block ignores leaves the second job ``OK`` after its first write, which fails the test.
      - engine control
    * - ``abort_meet_post``, ``paged_abort_meet_post``
-     - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the post as the last offset that leaves the record. ``ABORT`` is then handed over from 4 cycles before the post to 3 after, and four more times in its cycle. An abort before the post gives ``ABORTED``, and one in its cycle or later leaves the job ``OK``.
-     - engine control
+     - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the pop that meets the post as the last offset that leaves the record, and the post is two cycles after that pop's handshake. In every trial of the sweep ``irq_o`` must rise exactly two cycles after the post, which the random regression relies on to find the post. ``ABORT`` is then handed over from 4 cycles before the meeting pop's offset to 3 after, and four more times at that offset. An abort three or more cycles before the post gives ``ABORTED``, and one in the two cycles before it, in its cycle or later leaves the job ``OK``.
+     - engine control, C2
+   * - ``abort_phase_start``
+     - contiguous build, fixed 120-cycle fabric. A 2,048-tuple job of 16 partitions whose input ends on a 512-byte boundary, so the 16 beats of the last burst of the count pass arrive back to back and its last beat is known 15 cycles ahead. A reference run gives the first read of the scatter pass. ``ABORT`` is then handed over at every offset from one cycle before the last beat to one cycle after that read, with a 256-tuple job behind each aborted one. The scatter pass starts after the last beat and no later than its first read, so one trial meets its first cycle. The test cannot see which from the ports, and ``AbortScatterStart_C`` marks it in ``make coverage``. Every trial must end ``ABORTED`` within the bound with no write, no read of the scatter pass may be newly presented from the second cycle after the handshake, and the last beat and the first read of every trial must fall where the reference put them.
+     - C3
+   * - ``abort_oldest_last``
+     - contiguous build, fixed 120-cycle fabric, with the mode that returns the oldest read burst last and the first burst of a 20,000-tuple count pass held until the test releases it. Once the other 15 bursts have returned, three trials follow: ``ABORT`` while the burst is held, which is released 32 cycles later, ``ABORT`` one cycle before the last beat of the burst, and SLVERR on that last beat with ``ABORT`` a cycle later. The fabric's records must show, at the abort or the error, that the first burst was open and the 15 younger ones had returned, and that it returned last. Each trial is checked as in ``abort_phases`` (status, no new request, the bound from the last R beat, no write, a clean job behind it), and the job must issue no read burst beyond the 16.
+     - C4
+   * - ``paged_abort_push``
+     - paged build, fixed 120-cycle fabric. A 2,000-tuple job of 32 partitions given four 4 KB pages waits on the empty ring, found as 400 cycles without an AW with ``STATUS`` busy and ``PAGE_COUNT`` at 0. A planned ``PAGE_PUSH_LO`` of a 4 KB page ends the wait, and ``ABORT`` follows 1 to 32 cycles after its handshake (the earliest handshake the register port allows is 3 cycles after it), one job per offset. Seven more jobs wait behind an 8 KB head page with ``STATUS`` bit 1 set, and a ``PAGE_DISCARD`` puts a 4 KB page at the head, with ``ABORT`` 1 to 32 cycles later. Each job must end ``ABORTED`` within the bound, with ``STATUS`` clear after it and writes only in the pages it took, which are the pages pushed less ``PAGE_COUNT``. Whether it took the new page, and whether it wrote it, is printed per offset, since the order is free. A clean job runs after every eight trials and at the end.
+     - C5
    * - ``enable_hold``, ``paged_enable_hold``
      - ``CONTROL`` reads zero after reset. Four jobs and a rejected one, submitted with ``ENABLE`` clear, wait for 2,000 cycles with ``RING_COUNT`` at 5, ``STATUS`` and ``CPL_COUNT`` at zero and no memory request. One write of ``ENABLE`` with ``ABORT`` starts them, ``CONTROL`` then reads 1, and the jobs complete in submission order. Three more jobs are held the same way after ``ENABLE`` is cleared.
      - engine control
@@ -411,26 +420,42 @@ read error, a write error, both in one cycle, or a reset. One job in seven
 gets a write of ``CONTROL.ABORT`` (with ``ENABLE`` kept set) at a random cycle,
 a quarter of them within 40 cycles of the submit. The write is made once
 ``STATUS`` shows the job busy, with AW and W presented together so that the
-handshake cycle is known.
+handshake cycle is known. One job in ten runs on a fabric that returns the
+oldest outstanding read burst only after every younger one.
+
+One job in five without a reset also gets an ``ABORT`` while no job runs, in
+one of three places: before its submit with the ring empty, with the job held
+in the ring by ``ENABLE`` cleared before the submit, or after its completion
+has been posted and before the record is popped. After each, ``STATUS`` busy
+must be clear, ``RING_COUNT`` and ``CPL_COUNT`` must be unchanged (1 for the
+held job, 1 behind the post), ``CONTROL.ENABLE`` must keep the value written,
+and no memory request may follow for 24 cycles. An abort before the submit
+must leave ``EVENTS`` bits 0 and 1 clear. The held job is then started by
+setting ``ENABLE``, and every job is checked as below, so an idle abort that
+reaches the next job fails it.
 
 Every job that completes with ``OK`` is checked byte for byte against the model
 and with the four invariants, and its reads must be the two passes (one pass in
 the paged build, with whole-line headers and the chains checked by
 ``lhj::check_paged``). The expected status follows from what the ports showed.
-A job that fails validation must report its code and make no request. A job
-whose first error response is accepted in or before the cycle of the ``ABORT``
-handshake must report that error, read before write in one cycle. A job aborted
-while running must report ``ABORTED`` with a count of zero. ``OK`` is accepted
-instead only when ``irq_o`` shows the completion posted before the abort, or
-within three cycles of it, where the abort may have met the post. Every aborted
-or failed job is then checked for:
+A job that fails validation must report its code and make no request. The post
+is taken as two cycles before the rise of ``irq_o``, which every job with an
+error or an abort asks for. A job whose ``ABORT`` handshake falls in the cycle
+of the post, in one of the two cycles before it or later keeps its own status,
+which is ``OK`` or the code of its first error. Otherwise a job whose first
+error response is accepted in or before the cycle of the ``ABORT`` handshake
+must report that error, read before write in one cycle, and a job aborted while
+running must report ``ABORTED`` with a count of zero. A job that reports
+``ABORTED`` therefore fails when its post is less than three cycles after the
+handshake, and one that reports ``OK`` when the handshake was three or more
+cycles before the post. Every aborted or failed job is then checked for:
 
 * no ARVALID or AWVALID newly asserted after the cycle of the error response,
   or from the second cycle after the ``ABORT`` handshake
 * no byte written outside its output and metadata ranges, and no byte twice,
   or in the paged build outside the pages it took and its directory
-* no R or B handshake after ``irq_o`` rises, and ``irq_o`` rising within 19
-  cycles (16 for the post and 3 for ``EVENTS`` and ``irq_o``) of the later of
+* no R or B handshake after ``irq_o`` rises, and ``irq_o`` rising within 18
+  cycles (16 for the post and 2 for ``EVENTS`` and ``irq_o``) of the later of
   the cut and the last response
 * ``EVENTS`` bits 0 and 1 as the status and the interrupt request give them
 
@@ -466,7 +491,11 @@ Fabric hooks
 
 The fabric model applies backpressure and gaps to the channels that a test
 selects, all five by default. The write-only mode throttles AWREADY and WREADY
-and withholds B, and leaves AR and R at full rate.
+and withholds B, and leaves AR and R at full rate. The oldest-read-last mode
+returns no data for the oldest outstanding read burst while a younger read is
+outstanding, so that burst heads the block's read reorder buffer with the others
+waiting behind it. A test can also hold the oldest burst back until it
+releases it.
 
 The error and reset tests steer the fabric model through two hooks. A monitor
 function is called in every cycle with the port sample, so a test can follow
