@@ -521,6 +521,18 @@ hit by the paged list only.
    * - ``ErrorInMeta_C``
      - ``lhj_ctrl_seq``
      - ``error_meta_write``
+   * - ``AbortPhaseStart_C``
+     - ``lhj_ctrl_seq``
+     - ``abort_phase_start``
+   * - ``AbortScatterStart_C``
+     - ``lhj_ctrl_seq``
+     - ``abort_phase_start``
+   * - ``AbortOldestLast_C``
+     - ``lhj_rd``
+     - ``abort_oldest_last``
+   * - ``AbortPagePush_C``
+     - ``lhj_ctrl``
+     - ``paged_abort_push``
    * - ``UpperHalfBurst_C``
      - ``lhj_flush``
      - ``error_drain_write``, ``uc1``

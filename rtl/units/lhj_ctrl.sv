@@ -215,6 +215,60 @@ module lhj_ctrl
       .wr_error_i         (wr_error_i)
   );
 
+  // Follow a page pushed into an empty ring while the job writes lines
+  // A page that the job takes in the first cycle it heads the ring went to a
+  // line that was already waiting for it. The take shows as the count falling
+  // back to zero after a cycle with the head valid, which a discard never
+  // gives, because the ring hides its head while a discard is owed.
+`ifndef SYNTHESIS
+  localparam int unsigned PUSH_WINDOW = 32;
+  localparam int unsigned PUSH_AGE_W = $clog2(PUSH_WINDOW + 1);
+
+  logic                  empty_push;
+  logic [PUSH_AGE_W-1:0] push_age_q;
+  logic                  push_offered_q;
+  logic                  push_taken_q;
+  logic                  page_taken;
+  logic                  abort_before_q;
+  logic                  abort_arrives;
+
+  assign empty_push = page_push_o && (page_count_i == '0) && !abort_o &&
+      (phase_o inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_age_q <= '0;
+      push_offered_q <= 1'b0;
+      push_taken_q <= 1'b0;
+    end else if (empty_push) begin
+      push_age_q <= PUSH_AGE_W'(1);
+      push_offered_q <= 1'b0;
+      push_taken_q <= 1'b0;
+    end else if (push_age_q == PUSH_AGE_W'(PUSH_WINDOW)) begin
+      push_age_q   <= '0;
+      push_taken_q <= 1'b0;
+    end else if (push_age_q != '0) begin
+      push_age_q <= push_age_q + 1'b1;
+      if (push_age_q == PUSH_AGE_W'(1)) push_offered_q <= page_head_valid_i;
+      if (push_age_q == PUSH_AGE_W'(2)) push_taken_q <= page_taken;
+    end
+  end
+
+  assign page_taken = push_taken_q ||
+      ((push_age_q == PUSH_AGE_W'(2)) && push_offered_q && (page_count_i == '0));
+
+  // Note the first cycle of an abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_before_q <= 1'b0;
+    end else begin
+      abort_before_q <= abort_o;
+    end
+  end
+
+  assign abort_arrives = abort_o && !abort_before_q;
+`endif
+
   `LHJ_ASSERT(NoPostIntoFullQueue_A, cpl_push |-> cpl_count != CPL_COUNT_W'(CPL_DEPTH))
   `LHJ_ASSERT(CplCountInRange_A, cpl_count <= CPL_COUNT_W'(CPL_DEPTH))
   `LHJ_ASSERT(RingCountInRange_A, ring_count <= RING_COUNT_W'(RING_DEPTH))
@@ -223,5 +277,6 @@ module lhj_ctrl
   `LHJ_COVER(RingFull_C, ring_count == RING_COUNT_W'(RING_DEPTH))
   `LHJ_ASSERT(PageCountInRange_A, page_count_i <= PAGE_COUNT_W'(PAGE_RING_DEPTH))
   `LHJ_ASSERT(PagedPortsQuiet_A, BUILD == BUILD_PAGED || (!page_push_o && !page_discard_o))
+  `LHJ_COVER(AbortPagePush_C, abort_arrives && page_taken)
 
 endmodule

@@ -503,5 +503,7 @@ module lhj_ctrl_seq
   `LHJ_COVER(AbortInPost_C, abort_hit && cpl_push_o)
   `LHJ_COVER(AbortOfBadField_C,
              abort_seen && phase_q == PHASE_VALIDATE && check_status != STATUS_OK)
+  `LHJ_COVER(AbortPhaseStart_C, abort_now && phase_start_q)
+  `LHJ_COVER(AbortScatterStart_C, abort_now && phase_start_q && phase_q == PHASE_SCATTER)
 
 endmodule

@@ -582,6 +582,8 @@ module lhj_rd
   logic [31:0] credit_sum;
   logic beat_stall;
   logic [ROB_ROWS-1:0] busy_rows;
+  logic [RD_OUTSTANDING-1:0] younger_slots;
+  logic oldest_last;
 
   always_comb begin
     for (int unsigned row = 0; row < ROB_ROWS; row++) begin
@@ -599,6 +601,11 @@ module lhj_rd
   assign burst_last_beat = burst_first_beat + 64'(m_axi_arlen_o);
   assign burst_end_index = 32'(m_axi_araddr_o[OFFSET_W+:BEAT_INDEX_W]) + 32'(m_axi_arlen_o);
   assign beat_stall = beat_valid_o && !beat_ready_i && !stopping;
+
+  // Find the head burst still owed with every younger burst back
+  assign younger_slots = slot_busy_q & ~(RD_OUTSTANDING'(1) << drain_slot_q);
+  assign oldest_last = slot_pending_q[drain_slot_q] && (younger_slots != '0) &&
+      ((slot_pending_q & younger_slots) == '0);
 `endif
 
   `LHJ_ASSERT_HANDSHAKE(ArStable_A, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
@@ -627,5 +634,6 @@ module lhj_rd
   `LHJ_ASSERT_KNOWN(RValidKnown_A, 1'b1, m_axi_rvalid_i)
   `LHJ_ASSERT_KNOWN(RIdKnown_A, m_axi_rvalid_i, m_axi_rid_i)
   `LHJ_ASSERT_KNOWN(BeatLastKnown_A, beat_valid_o, beat_o.last)
+  `LHJ_COVER(AbortOldestLast_C, stopping && !abort_q && oldest_last)
 
 endmodule
