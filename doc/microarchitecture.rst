@@ -242,7 +242,11 @@ A write of ``CONTROL.ABORT`` is decoded in the cycle of its last AW or W
 handshake, a cycle ahead of the other register writes, and registered as a
 one-cycle request. The request counts only when a job was running in the
 handshake cycle and was not posting, which the sequencer knows from a flop that
-follows the phase. Both come from flops, so the path into ``abort_o`` is a few
+follows the phase. That flop (``abortable_q``) differs from ``busy_q`` only in
+the first cycle of ``PHASE_FETCH``, the cycle after a take, in which ``busy_q``
+is already set but an ``ABORT`` with its handshake in the take cycle must have
+no effect. The ``ctrl_seq`` proofs prove this relation as
+``CtrlAbortableBusy_A``. Both come from flops, so the path into ``abort_o`` is a few
 gates long and no path leads from the AXI4-Lite ports into the phase logic. The
 units see the abort in the cycle after the handshake. What the request does
 depends on the phase it meets:

@@ -18,6 +18,9 @@ module lhj_ctrl_seq_props
     input cpl_t cpl_o,
 
     input phase_e phase_o,
+    input logic   phase_start_q,
+    input logic   busy_q,
+    input logic   abortable_q,
     input logic   hist_clear_done_i,
     input logic   fill_clear_done_i,
     input logic   units_idle_i,
@@ -123,6 +126,10 @@ module lhj_ctrl_seq_props
 
   assign clear_left = in_clear_q && !(phase_o inside {PHASE_CLEAR, PHASE_ABORT});
 
+  // Mark the first cycle of a fetch, the only one in which busy_q and abortable_q differ
+  logic fetch_start;
+  assign fetch_start = phase_start_q && (phase_o == PHASE_FETCH);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -151,6 +158,8 @@ module lhj_ctrl_seq_props
       CtrlAbortBound_A : assert (!waiting_q || since_q < SINCE_W'(ABORT_BOUND));
       CtrlAbortedAsked_A :
       assert (!cpl_push_o || cpl_o.status != STATUS_ABORTED || abort_asked_q || abort_taken);
+      CtrlAbortableBusy_A : assert (abortable_q == (busy_q && !fetch_start));
+      CtrlAbortableDiffers_C : cover (abortable_q != busy_q);
     end
   end
 `else
@@ -164,6 +173,7 @@ module lhj_ctrl_seq_props
   `LHJ_ASSERT(CtrlAbortBound_A, waiting_q |-> since_q < SINCE_W'(ABORT_BOUND))
   `LHJ_ASSERT(CtrlAbortedAsked_A,
               cpl_push_o && cpl_o.status == STATUS_ABORTED |-> abort_asked_q || abort_taken)
+  `LHJ_ASSERT(CtrlAbortableBusy_A, abortable_q == (busy_q && !fetch_start))
 `endif
 
 endmodule

@@ -32,6 +32,7 @@ PROOFS = [
     ("hist_bank_rows4", "formal/lhj_hist_bank.sby", "rows4"),
     ("ctrl_seq_contiguous", "formal/lhj_ctrl_seq.sby", "contiguous"),
     ("ctrl_seq_paged", "formal/lhj_ctrl_seq.sby", "paged"),
+    ("ctrl_seq_differs", "formal/lhj_ctrl_seq.sby", "differs"),
     ("mutant_m22_equiv", "formal/lhj_ctrl_m22.eqy", "M22"),
     ("fill_bank_state", "formal/lhj_fill_bank.sby", "state"),
     ("fill_bank_rows", "formal/lhj_fill_bank.sby", "rows"),
