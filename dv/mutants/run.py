@@ -52,10 +52,13 @@ def run_list(binary, test_list, log_dir, jobs):
                "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs)]
     result = subprocess.run(command, capture_output=True, text=True)
     killers = []
+    passers = []
     for line in result.stdout.splitlines():
         if line.startswith("FAIL ") and "time limit" not in line and "not found" not in line:
             killers.append(line.split()[1].rstrip(":"))
-    return killers, result.stdout
+        elif line.startswith("PASS "):
+            passers.append(line.split()[1])
+    return killers, passers
 
 
 def run_mutant(row, options):
@@ -63,11 +66,17 @@ def run_mutant(row, options):
     if not prepare(row, work):
         return row["id"], "line gone", ""
 
-    targets = [(options.binary_target, ROOT / options.test_list)]
-    if row["unit"] == "fill":
-        targets.append((options.fill_binary_target, ROOT / options.fill_test_list))
-    if row["unit"] in PAGED_UNITS:
-        targets.append((options.paged_binary_target, ROOT / options.paged_test_list))
+    # A row that names a list of its own runs that list alone, and every test
+    # in it must fail
+    own_list = row["test"] not in ("", Path(options.test_list).name)
+    if own_list:
+        targets = [(options.binary_target, Path(options.test_list).parent / row["test"])]
+    else:
+        targets = [(options.binary_target, Path(options.test_list))]
+        if row["unit"] == "fill":
+            targets.append((options.fill_binary_target, Path(options.fill_test_list)))
+        if row["unit"] in PAGED_UNITS:
+            targets.append((options.paged_binary_target, Path(options.paged_test_list)))
 
     killers = []
     for binary_target, test_list in targets:
@@ -76,12 +85,14 @@ def run_mutant(row, options):
         if build.returncode != 0:
             (work / "build.log").write_text(build.stdout + build.stderr)
             return row["id"], "does not build", ""
-        found, _ = run_list(work / binary_target, test_list, work / "logs", options.test_jobs)
+        found, passed = run_list(work / binary_target, ROOT / test_list, work / "logs", options.test_jobs)
+        if own_list and passed:
+            return row["id"], "survived", "passed: " + ", ".join(passed)
         killers.extend(found)
         if killers:
             break
     if killers:
-        return row["id"], "killed", killers[0]
+        return row["id"], "killed", ", ".join(killers) if own_list else killers[0]
     return row["id"], "survived", ""
 
 
@@ -115,14 +126,14 @@ def main():
             mutant, outcome, killer = future.result()
             results[mutant] = outcome
             killers[mutant] = killer
-            note = f" by {killer}" if killer else ""
+            note = f" by {killer}" if outcome == "killed" else (f" ({killer})" if killer else "")
             print(f"{mutant}: {outcome}{note}", flush=True)
 
     # Record each outcome beside its row
     report = ROOT / "build/mutants/results.tsv"
     report.parent.mkdir(parents=True, exist_ok=True)
     with open(report, "w") as handle:
-        handle.write("id\tunit\toutcome\tcaught by\n")
+        handle.write("id\tunit\toutcome\tdetail\n")
         for row in rows:
             handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\t{killers[row['id']]}\n")
     print(f"mutants: outcomes written to {report.relative_to(ROOT)}")
