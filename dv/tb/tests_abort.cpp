@@ -1384,7 +1384,9 @@ PushTrial push_trial(Kit& kit, bool discard, long delay, unsigned lag) {
     kit.ring.record(page);
   }
 
+  // Place the abort against the handshake that ends the wait
   size_t release = 0;
+  uint64_t ended = 0;
   Plan plan;
   plan.point = running;
   plan.wait = [&](Probe& probe) {
@@ -1402,12 +1404,6 @@ PushTrial push_trial(Kit& kit, bool discard, long delay, unsigned lag) {
       release = probe.plan(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code), now + 8);
     }
     probe.plan_abort(now + 8 + lag + uint64_t(delay), kAbort);
-  };
-
-  // Place the abort against the handshake that ended the wait
-  uint64_t ended = 0;
-  plan.wait = [&, wait = plan.wait](Probe& probe) {
-    wait(probe);
     probe.extra = [&](const Flow&, uint64_t) {
       if (!ended && probe.write(release).accepted) ended = probe.write(release).handshake;
     };
