@@ -69,6 +69,7 @@ class Probe {
   // Plan a write, presented at cycle present or as soon as the port is free
   size_t plan(uint32_t addr, uint32_t data, uint64_t present);
   const PlannedWrite& write(size_t index) const { return writes_[index]; }
+  size_t writes_planned() const { return writes_.size(); }
   bool writes_done() const;
 
   // Plan the abort write for the cycle after the trigger returns true
@@ -117,6 +118,11 @@ class PageRing {
   explicit PageRing(Harness& h) : h_(h) { mirror_.push_high = ~0u; }
 
   lhj::RingPage push_new(unsigned code);
+  // A fresh page address, for a push that the test writes itself
+  lhj::RingPage reserve(unsigned code);
+  // Enter a page in the mirror that the test pushes, or remove one it discards, by planned writes
+  void record(const lhj::RingPage& page);
+  void forget(const lhj::RingPage& page);
   void push(const lhj::RingPage& page);
   void discard_head();
   unsigned count();
