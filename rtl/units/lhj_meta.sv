@@ -47,6 +47,8 @@ module lhj_meta
 
   // Count of the last response, subtracted a cycle after it arrives
   logic                               count_valid_q;
+  logic                               count_last_q;
+  logic                               count_final_q;
   logic [     ENTRY_W-1:0]            count_entry_q;
   logic [       LEN_W-1:0]            count_end_q;
   logic [       LEN_W-1:0]            count_base_q;
@@ -57,9 +59,17 @@ module lhj_meta
   logic [     ENTRIES-1:0]            filled_q;
   logic [LINE_INDEX_W-1:0]            counts_line_q;
   logic [LINE_INDEX_W-1:0]            ends_line_q;
-  logic                               send_q;
+
+  // Line pair being sent
+  logic                               send_valid_q;
   logic                               send_ends_q;
-  logic                               final_q;
+  logic                               send_final_q;
+  logic [     ENTRIES-1:0][LEN_W-1:0] send_counts_q;
+  logic [     ENTRIES-1:0][LEN_W-1:0] send_offsets_q;
+  logic [     ENTRIES-1:0]            send_filled_q;
+  logic [LINE_INDEX_W-1:0]            send_counts_line_q;
+  logic [LINE_INDEX_W-1:0]            send_ends_line_q;
+
   logic                               wait_q;
   logic                               done_q;
 
@@ -69,8 +79,10 @@ module lhj_meta
   logic [LINE_INDEX_W-1:0]            ends_lines;
   logic [     ENTRY_W-1:0]            entry;
   logic [       LEN_W-1:0]            count;
+  logic [     ENTRIES-1:0][LEN_W-1:0] counts;
   logic                               receive;
   logic                               line_end;
+  logic                               copy;
   logic                               written;
   logic [  LINE_BYTES-1:0]            strobe;
 
@@ -86,15 +98,18 @@ module lhj_meta
   assign offset_req_valid_o = walk_q && (requested_q != partitions);
   assign offset_req_part_o = requested_q[PART_W-1:0];
 
-  // Take responses while the line pair has room
-  assign offset_rsp_ready_o = drop || !send_q;
-  assign receive = offset_rsp_valid_i && !send_q && walk_q && !abort_i;
+  // Take responses, except a pair's last one while the previous pair is still being sent
+  // The last response waits on the registered send flag alone, so the copy in the next cycle
+  // always finds the send registers free.
   assign entry = received_q[ENTRY_W-1:0];
-  assign count = count_end_q - count_base_q;
   assign line_end = (entry == ENTRY_W'(ENTRIES - 1)) || (received_q == partitions - 1'b1);
+  assign offset_rsp_ready_o = drop || !(line_end && send_valid_q);
+  assign receive = offset_rsp_valid_i && !(line_end && send_valid_q) && walk_q && !abort_i;
+  assign count = count_end_q - count_base_q;
+  assign copy = count_valid_q && count_last_q && !abort_i;
   assign written = meta_wr_valid_o && meta_wr_ready_i;
 
-  // Walk the partitions and send each line pair
+  // Walk the partitions and assemble each line pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q <= 1'b0;
@@ -104,9 +119,6 @@ module lhj_meta
       filled_q <= '0;
       counts_line_q <= '0;
       ends_line_q <= '0;
-      send_q <= 1'b0;
-      send_ends_q <= 1'b0;
-      final_q <= 1'b0;
       wait_q <= 1'b0;
       done_q <= 1'b0;
     end else if (abort_i) begin
@@ -114,9 +126,6 @@ module lhj_meta
       requested_q <= '0;
       received_q <= '0;
       filled_q <= '0;
-      send_q <= 1'b0;
-      send_ends_q <= 1'b0;
-      final_q <= 1'b0;
       wait_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
@@ -137,39 +146,30 @@ module lhj_meta
       // Count requests
       if (offset_req_valid_o && offset_req_ready_i) requested_q <= requested_q + 1'b1;
 
+      // Hand a complete pair to the send registers and start the next
+      if (copy) begin
+        filled_q <= '0;
+        counts_line_q <= counts_line_q + 1'b1;
+        ends_line_q <= ends_line_q + 1'b1;
+      end
+
       // Place a response in both lines
       if (receive) begin
         received_q <= received_q + 1'b1;
         previous_end_q <= offset_rsp_i;
         filled_q[entry] <= 1'b1;
-        if (line_end) begin
-          send_q <= 1'b1;
-          send_ends_q <= 1'b0;
-          final_q <= (received_q == partitions - 1'b1);
-        end
       end
 
-      // Send the counts line, then the end offsets line
-      if (written) begin
-        if (!send_ends_q) begin
-          send_ends_q <= 1'b1;
-        end else begin
-          send_q <= 1'b0;
-          filled_q <= '0;
-          counts_line_q <= counts_line_q + 1'b1;
-          ends_line_q <= ends_line_q + 1'b1;
-          if (final_q) begin
-            walk_q <= 1'b0;
-            wait_q <= 1'b1;
-          end
-        end
+      // End the walk with the last write of the last pair
+      if (written && send_ends_q && send_final_q) begin
+        walk_q <= 1'b0;
+        wait_q <= 1'b1;
       end
     end
   end
 
   // Hold each response for its count
-  // The response comes from the output queue of hist, so the subtraction waits a cycle and the
-  // line pair goes out once the last count is in.
+  // The response comes from the output queue of hist, so the subtraction waits a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
@@ -180,6 +180,8 @@ module lhj_meta
 
   always_ff @(posedge clk_i) begin
     if (receive) begin
+      count_last_q  <= line_end;
+      count_final_q <= (received_q == partitions - 1'b1);
       count_entry_q <= entry;
       count_end_q   <= offset_rsp_i;
       count_base_q  <= previous_end_q;
@@ -197,19 +199,54 @@ module lhj_meta
     end
   end
 
-  // Expand entry flags to byte strobes
+  // Merge the count that lands in the cycle of the copy
   always_comb begin
-    for (int unsigned index = 0; index < ENTRIES; index++) begin
-      strobe[4*index+:4] = {4{filled_q[index]}};
+    counts = counts_q;
+    counts[count_entry_q] = count;
+  end
+
+  // Send the counts line, then the end offsets line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_valid_q <= 1'b0;
+      send_ends_q <= 1'b0;
+      send_final_q <= 1'b0;
+      send_counts_q <= '0;
+      send_offsets_q <= '0;
+      send_filled_q <= '0;
+      send_counts_line_q <= '0;
+      send_ends_line_q <= '0;
+    end else if (abort_i) begin
+      send_valid_q <= 1'b0;
+      send_ends_q  <= 1'b0;
+    end else if (copy) begin
+      send_valid_q <= 1'b1;
+      send_ends_q <= 1'b0;
+      send_final_q <= count_final_q;
+      send_counts_q <= counts;
+      send_offsets_q <= ends_q;
+      send_filled_q <= filled_q;
+      send_counts_line_q <= counts_line_q;
+      send_ends_line_q <= ends_line_q;
+    end else if (written) begin
+      send_ends_q <= !send_ends_q;
+      if (send_ends_q) send_valid_q <= 1'b0;
     end
   end
 
-  assign meta_wr_valid_o = send_q && !count_valid_q;
-  assign meta_wr_o.addr = {send_ends_q ? ends_line_q : counts_line_q, LINE_ADDR_LSB'(0)};
+  // Expand entry flags to byte strobes
+  always_comb begin
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      strobe[4*index+:4] = {4{send_filled_q[index]}};
+    end
+  end
+
+  assign meta_wr_valid_o = send_valid_q;
+  assign meta_wr_o.addr = {send_ends_q ? send_ends_line_q : send_counts_line_q, LINE_ADDR_LSB'(0)};
   assign meta_wr_o.strb = strobe;
-  assign meta_wr_o.data = send_ends_q ? ends_q : counts_q;
+  assign meta_wr_o.data = send_ends_q ? send_offsets_q : send_counts_q;
   assign done_o = done_q;
-  assign idle_o = !walk_q && !send_q && !wait_q && !done_q && !count_valid_q;
+  assign idle_o = !walk_q && !send_valid_q && !wait_q && !done_q && !count_valid_q;
 
   `LHJ_ASSERT_HANDSHAKE(OffsetReqStable_A, offset_req_valid_o, offset_req_ready_i,
                         offset_req_part_o, clk_i, (rst_ni && !abort_i))
@@ -217,11 +254,12 @@ module lhj_meta
                         (rst_ni && !abort_i))
   `LHJ_ASSERT(ResponseRequested_A, receive |-> received_q < requested_q)
   `LHJ_ASSERT(EndsNeverFall_A, receive |-> offset_rsp_i >= previous_end_q)
-  `LHJ_ASSERT(CountBeforeSend_A, count_valid_q |-> !meta_wr_valid_o)
+  `LHJ_ASSERT(CopyIntoFreeSend_A, copy |-> !send_valid_q)
   `LHJ_ASSERT(NoStartWhileBusy_A, start |-> idle_o)
   `LHJ_ASSERT(NoResponseWhileIdle_A, offset_rsp_valid_i && !drop |-> walk_q)
-  `LHJ_ASSERT(LinePairOrdered_A, written && send_ends_q |-> ends_line_q > counts_line_q)
-  `LHJ_ASSERT(StrobesContiguous_A, send_q |-> filled_q[0] && (filled_q & (filled_q + 1'b1)) == '0)
+  `LHJ_ASSERT(LinePairOrdered_A, written && send_ends_q |-> send_ends_line_q > send_counts_line_q)
+  `LHJ_ASSERT(StrobesContiguous_A,
+              send_valid_q |-> send_filled_q[0] && (send_filled_q & (send_filled_q + 1'b1)) == '0)
   `LHJ_ASSERT(DonePulse_A, done_q |=> !done_q)
   `LHJ_ASSERT_KNOWN(ResponseKnown_A, receive, offset_rsp_i)
 
