@@ -416,7 +416,7 @@ module lhj_top
         .close_valid_i    (close_valid),
         .close_ready_o    (close_ready),
         .close_i          (page_close),
-        .line_valid_i     (flush_line_valid),
+        .line_valid_i     (line_valid),
         .line_ready_i     (flush_line_ready),
         .hold_lines_o     (hold_lines),
         .meta_wr_valid_o  (meta_wr_valid),

@@ -34,7 +34,7 @@ module lhj_meta_page
     output logic        close_ready_o,
     input  page_close_t close_i,
 
-    // Lines entering flush
+    // Lines from fill, and the ready of flush before the hold
     input  logic line_valid_i,
     input  logic line_ready_i,
     output logic hold_lines_o,
@@ -106,6 +106,7 @@ module lhj_meta_page
   page_close_t                                   close_head;
   logic         [CLOSE_COUNT_W-1:0]              close_count;
   logic                                          finish;
+  logic                                          line_stalled;
 
   // Header line of a page
   function automatic logic [LINE_W-1:0] header_line(
@@ -144,11 +145,13 @@ module lhj_meta_page
 
   // Hold lines back while a header waits, because flush takes lines first. A line already
   // presented to flush and not taken keeps its place.
+  assign line_stalled = line_valid_i && !hold_q && !line_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= (close_valid || out_valid_q) && !abort_i && !(line_valid_i && !line_ready_i);
+      hold_q <= (close_valid || out_valid_q) && !abort_i && !line_stalled;
     end
   end
 
