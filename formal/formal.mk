@@ -7,7 +7,8 @@ SVA_BIND_FILES := $(shell cat formal/lhj_sva.f)
 # Bind the property modules into the simulation builds and the fill testbench
 TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
 FILL_TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
-$(TB_BUILD_DIR)/lhj_tb $(SIM_BINARY) $(FILL_TB_BUILD_DIR)/lhj_fill_tb: $(SVA_BIND_FILES) formal/lhj_sva.f
+$(TB_BUILD_DIR)/lhj_tb $(TB_PAGED_BUILD_DIR)/lhj_tb $(SIM_BINARY) $(SIM_PAGED_BINARY) $(FILL_TB_BUILD_DIR)/lhj_fill_tb: \
+  $(SVA_BIND_FILES) formal/lhj_sva.f
 
 .PHONY: formal
 

@@ -9,3 +9,4 @@ formal/lhj_ctrl_seq_props.sv
 formal/lhj_fill_bank_props.sv
 formal/lhj_fill_drain_props.sv
 formal/lhj_fill_readout_props.sv
+formal/lhj_meta_page_props.sv

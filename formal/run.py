@@ -39,6 +39,8 @@ PROOFS = [
     ("fill_drain_order", "formal/lhj_fill_drain.sby", "order"),
     ("fill_drain_complete", "formal/lhj_fill_drain.sby", "complete"),
     ("fill_readout", "formal/lhj_fill_readout.sby", None),
+    ("meta_page_close_bound", "formal/lhj_meta_page.sby", "bound"),
+    ("meta_page_close_reach", "formal/lhj_meta_page.sby", "reach"),
 ]
 MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 
