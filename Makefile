@@ -23,6 +23,7 @@ BUILD_VALUE_paged := 1'b1
 include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
+include dv/meta_tb/meta.mk
 include dv/model/model.mk
 include tools/tools.mk
 include tools/pnr.mk
@@ -77,9 +78,10 @@ elab: $(addprefix elab-,$(BUILDS))
 MODEL_SELFTEST := build/model/lhj_model_selftest
 MODEL_DUMP := build/model/lhj_model_dump
 FILL_BINARY := build/fill_tb/lhj_fill_tb
+META_BINARY := build/meta_tb/lhj_meta_tb
 
 test:
-	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SIM_PAGED_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) \
+	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SIM_PAGED_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) $(META_BINARY) \
 	  || { echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p build/test
 	@status=0; \
@@ -90,6 +92,9 @@ test:
 	echo "test: fill unit list on $(FILL_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(FILL_BINARY) --list dv/tests/fill_tests.txt \
 	  --log-dir build/test/fill --jobs $(JOBS) 2>&1 | tee build/test/fill.log || status=1; \
+	echo "test: metadata unit list on $(META_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(META_BINARY) --list dv/tests/meta_tests.txt \
+	  --log-dir build/test/meta --jobs $(JOBS) 2>&1 | tee build/test/meta.log || status=1; \
 	echo "test: top-level list on $(FULL_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 \
 	  | tee build/test/full.log || status=1; \
@@ -100,7 +105,7 @@ test:
 	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
 	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
 	  | tee build/test/smoke.log || status=1; \
-	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log \
+	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log build/test/meta.log \
 	  build/test/full.log build/test/paged.log build/test/smoke.log || status=1; \
 	exit $$status
 

@@ -9,7 +9,7 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_RUNNER := dv/scripts/run_tests.py
 COVERAGE_REPORT := dv/coverage/report.py
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_MAKEFILES := dv/coverage/coverage.mk dv/dv.mk dv/fill_tb/fill.mk
+COVERAGE_MAKEFILES := dv/coverage/coverage.mk dv/dv.mk dv/fill_tb/fill.mk dv/meta_tb/meta.mk
 
 # Testbenches, each with its binary and test list
 # The paged build joins once its test list exists.
@@ -19,7 +19,9 @@ COVERAGE_BINARY_paged := $(COVERAGE_DIR)/paged/lhj_tb
 COVERAGE_LIST_paged := dv/tests/paged_tests.txt
 COVERAGE_BINARY_fill := $(COVERAGE_DIR)/fill/lhj_fill_tb
 COVERAGE_LIST_fill := dv/tests/fill_tests.txt
-COVERAGE_BENCHES := top $(if $(and $(TB_PAGED_FLAGS),$(wildcard $(COVERAGE_LIST_paged))),paged) fill
+COVERAGE_BINARY_meta := $(COVERAGE_DIR)/meta/lhj_meta_tb
+COVERAGE_LIST_meta := dv/tests/meta_tests.txt
+COVERAGE_BENCHES := top $(if $(and $(TB_PAGED_FLAGS),$(wildcard $(COVERAGE_LIST_paged))),paged) fill meta
 
 COVERAGE_BINARIES := $(foreach bench,$(COVERAGE_BENCHES),$(COVERAGE_BINARY_$(bench)))
 
@@ -40,6 +42,12 @@ $(COVERAGE_BINARY_fill): $(FILL_TB_SOURCES) $(FILL_TB_HEADERS) $(FILL_TB_RTL_SOU
 	mkdir -p $(@D)/obj
 	$(VERILATOR) $(FILL_TB_VERILATOR_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D)/obj -o lhj_fill_tb $(FILL_TB_SOURCES)
 	cp $(@D)/obj/lhj_fill_tb $@
+
+$(COVERAGE_BINARY_meta): $(META_TB_SOURCES) $(META_TB_HEADERS) $(META_TB_RTL_SOURCES) $(RTL_FILES) $(COVERAGE_MAKEFILES)
+	@echo "coverage: building $@"
+	mkdir -p $(@D)/obj
+	$(VERILATOR) $(META_TB_VERILATOR_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D)/obj -o lhj_meta_tb $(META_TB_SOURCES)
+	cp $(@D)/obj/lhj_meta_tb $@
 
 .PHONY: coverage coverage-report
 
