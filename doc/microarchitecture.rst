@@ -228,8 +228,25 @@ cycle its B response is accepted.
 
 ``lhj_meta`` reads the end offsets in partition order and writes the counts
 array and then the end offsets array, 16 entries per 64-byte line, with strobes
-for the entries of a line that an array does not fill. It pulses ``done_o``
-when its writes are accepted and flush reports that no write is outstanding.
+for the entries of a line that an array does not fill. Each response is
+registered before its count is subtracted, and a complete pair of a counts line
+and an end offsets line moves in one cycle into send registers, from which
+flush takes the counts line and then the end offsets line. The next pair is
+assembled meanwhile, so the walk takes an end offset in every cycle that hist
+offers one. Only the last response of a pair waits, while the send registers
+still hold the pair before it. It pulses ``done_o`` when its writes are accepted
+and flush reports that no write is outstanding.
+
+``lhj_meta_page`` queues each page that hist closes in a FIFO of 16 entries and
+writes its header through flush. Because flush takes lines ahead of page
+writes, ``hold_lines_o`` keeps the lines of fill out of flush from the cycle
+after a header waits until the queue and the write register are empty. A line
+that flush was offered and did not take keeps its place, so the hold starts
+only once that line has entered. Hist closes a page only for a line that flush
+has taken, and flush stages at most eight entries, so the queue never holds more
+than 8 entries and hist never waits on it. The ``meta_page_close_bound`` proof
+shows the bound, and a full staging ring of lines waiting for pages, with the
+write channel stalled, reaches it.
 
 ``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
 the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.

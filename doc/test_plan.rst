@@ -375,10 +375,10 @@ trial, so a trial that misses its planned cycle fails.
      - header pile-up with every channel throttled
    * - ``paged_lines_held``
      - as ``paged_close_burst`` at 1,024 partitions, with only the write channel throttled. AWREADY and WREADY are high with a probability of 0.3 and half of the ready write responses are withheld, while reads run at full rate.
-     - meant for ``LinesHeld_C``, which it does not reach
+     - header pile-up with only the write channel throttled
    * - ``paged_close_queue``
-     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and does not reach its cover point, so it is not in the paged list. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
-     - meant for ``CloseQueueHalf_C``, which it does not reach
+     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and is not in the paged list, because the ring stays filled and the closed-page queue therefore stays below half. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
+     - closed-page queue under a slow write channel
 
 Constrained-random regression
 -----------------------------
@@ -482,7 +482,14 @@ Cover points
 
 Every ``LHJ_COVER`` point in ``rtl/`` must be hit in ``make coverage``. The
 table names the test meant to hit each point. Points of the paged units are
-hit by the paged list only.
+hit by the paged list only, except the two of ``lhj_meta_page``, which the
+metadata unit list (``dv/tests/meta_tests.txt``, described in
+``dv/meta_tb/README.rst``) hits.
+
+``CloseQueueHalf_C`` needs the closed-page queue at 8 entries, which is also
+its most. The queue fills only while closing lines wait in flush for pages and
+the write channel is stalled, and the top-level tests keep the page ring
+filled, so none of them reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +569,7 @@ hit by the paged list only.
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - none (``paged_lines_held`` was meant to reach it)
+     - ``paged_lines_held`` of the metadata unit list
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
-     - none (``paged_close_queue`` was meant to reach it)
+     - ``paged_close_queue`` of the metadata unit list
