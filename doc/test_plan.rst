@@ -97,6 +97,10 @@ misses the target.
      - Paged rate with the window of ``paged_zipf``
      - the job of ``paged_zipf`` with the hash constants 0x715584689c7fb499 and 0xfdd649f24780a6b1, which put 50% and 55% of the key weight in one fill bank if the bank is ``p % 8``
      - at least 2.0 tuples per cycle for each
+   * - ``offsets_4096``
+     - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset five cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
+     - 262,144 uniform tuples, 4,096 partitions (512 lines)
+     - an end offset taken in every cycle that hist offers one
 
 The credit overhead is measured where writes wait for credits. The 400-cycle
 memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input
