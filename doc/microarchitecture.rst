@@ -242,9 +242,10 @@ writes its header through flush. Because flush takes lines ahead of page
 writes, ``hold_lines_o`` keeps the lines of fill out of flush from the cycle
 after a header waits until the queue and the write register are empty. A line
 that flush was offered and did not take keeps its place, so the hold starts
-only once that line has entered. Hist closes a page only for a line that flush
-has taken, and flush stages at most eight entries, so the queue never holds more
-than 8 entries and hist never waits on it. The ``meta_page_close_bound`` proof
+only once that line has entered. Hist closes at most one page for each line that
+flush has taken, flush stages at most eight entries, and the hold keeps further
+lines out while a header waits. The queue therefore never holds more than 8
+entries, and hist never waits on it. The ``meta_page_close_bound`` proof
 shows the bound, and a full staging ring of lines waiting for pages, with the
 write channel stalled, reaches it.
 
