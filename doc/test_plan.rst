@@ -379,7 +379,7 @@ trial, so a trial that misses its planned cycle fails.
      - header pile-up with every channel throttled
    * - ``paged_lines_held``
      - as ``paged_close_burst`` at 1,024 partitions, with only the write channel throttled. AWREADY and WREADY are high with a probability of 0.3 and half of the ready write responses are withheld, while reads run at full rate.
-     - header pile-up with only the write channel throttled
+     - ``LinesHeld_C``, header pile-up with only the write channel throttled
    * - ``paged_close_queue``
      - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and is not in the paged list, because the ring stays filled and the closed-page queue therefore stays below half. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
      - closed-page queue under a slow write channel
@@ -486,9 +486,9 @@ Cover points
 
 Every ``LHJ_COVER`` point in ``rtl/`` must be hit in ``make coverage``. The
 table names the test meant to hit each point. Points of the paged units are
-hit by the paged list only, except the two of ``lhj_meta_page``, which the
-metadata unit list (``dv/tests/meta_tests.txt``, described in
-``dv/meta_tb/README.rst``) hits.
+hit by the paged list only, except ``CloseQueueHalf_C``, which the metadata
+unit list (``dv/tests/meta_tests.txt``, described in ``dv/meta_tb/README.rst``)
+hits.
 
 ``CloseQueueHalf_C`` needs the closed-page queue at 8 entries, which is also
 its most. The queue fills only while closing lines wait in flush for pages and
@@ -573,7 +573,7 @@ filled, so none of them reaches it.
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - ``paged_lines_held`` of the metadata unit list
+     - ``paged_lines_held`` of the paged list and of the metadata unit list
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
      - ``paged_close_queue`` of the metadata unit list
