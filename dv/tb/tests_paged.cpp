@@ -40,6 +40,7 @@ struct PagedState {
   RingMirror ring;
   std::vector<AwEvent> aw_log;
   size_t bytes_mark = 0;
+  uint64_t batch_start = 0;
 };
 
 PagedState state;
@@ -357,7 +358,8 @@ void check_paged_job(Harness& h, PagedCase& c) {
 void check_progress(Harness& h, const PagedCase& c) {
   const uint64_t last_aw = state.aw_log.empty() ? 0 : state.aw_log.back().cycle;
   const uint64_t last_ar = h.hbm.reads().empty() ? 0 : h.hbm.reads().back().cycle;
-  if (h.cycle() < std::max(last_aw, last_ar) + 5000 || h.hbm.reads_outstanding() || h.hbm.writes_outstanding()) return;
+  const uint64_t last = std::max({last_aw, last_ar, state.batch_start});
+  if (h.cycle() < last + 5000 || h.hbm.reads_outstanding() || h.hbm.writes_outstanding()) return;
   const unsigned count = page_count(h);
   const uint32_t status = h.read_reg(LHJ_REG_STATUS);
   const lhj::RingPage head = read_head(h);
@@ -382,6 +384,7 @@ void start_batch(Harness& h, std::vector<PagedCase>& batch) {
   arm_jobs(h, jobs);
   state.bytes_mark = 0;
   for (const PagedCase& c : batch) start_paged(h, c.job, c.label);
+  state.batch_start = h.cycle();
 }
 
 // Take completions in order, feeding pages, and check each job as it completes.
@@ -463,7 +466,11 @@ PagedCase run_paged(Harness& h, const lhj::Job& j, const std::string& label, Fee
 
 void reset_state(Harness& h) {
   require_paged_build(h);
+
+  // Keep the copy of PAGE_PUSH_HI, because the block holds the register until it is reset
+  const uint32_t push_high = state.ring.push_high;
   state.ring = RingMirror{};
+  state.ring.push_high = push_high;
   watch_aw(h);
 }
 
