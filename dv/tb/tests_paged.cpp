@@ -10,6 +10,7 @@
 #include "lhj_regs.h"
 #include "paged_ring.h"
 #include "tests.h"
+#include "zipf_sweep.h"
 
 namespace tb {
 
@@ -220,13 +221,17 @@ struct Feed {
   bool check_overflow_event = true;
   unsigned lowest = lhj::kPageRingDepth;
   uint64_t empty_polls = 0;
+  std::vector<uint64_t> empty_cycles;
 };
 
 void feed_ring(Harness& h, Feed& feed) {
   if (feed.supply.empty()) return;
   unsigned count = page_count(h);
   feed.lowest = std::min(feed.lowest, count);
-  feed.empty_polls += count == 0;
+  if (count == 0) {
+    ++feed.empty_polls;
+    feed.empty_cycles.push_back(h.cycle());
+  }
   while (count < feed.level && !feed.supply.empty()) {
     push_page(h, state.ring, feed.supply.front());
     feed.supply.pop_front();
@@ -656,12 +661,12 @@ void test_paged_mixed(Harness& h) {
 }
 
 // Zipf 1.0 into 1024 partitions on the single pass, with the drawn hash constant unless one is given
-void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_const) {
+ZipfRate zipf_pass(Harness& h, const std::string& label, uint32_t length, unsigned shift, const uint64_t* hash_const) {
   reset_state(h);
   h.hbm.config = HbmConfig{};
   h.hbm.config.fixed_latency = true;
   h.lite_random = false;
-  lhj::Job j = make_paged_job(h, 64 * 1024, LHJ_TUPLE_8, true, true, 10, 20, LHJ_PAGE_16K);
+  lhj::Job j = make_paged_job(h, length, LHJ_TUPLE_8, true, true, 10, shift, LHJ_PAGE_16K);
   j.in_addr &= ~uint64_t(63);
   if (hash_const) j.hash_const = *hash_const;
   lhj::StimSpec spec;
@@ -678,6 +683,7 @@ void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_c
   feed_ring(h, feed);
   feed.lowest = lhj::kPageRingDepth;
   feed.empty_polls = 0;
+  feed.empty_cycles.clear();
   start_batch(h, batch);
   finish_batch(h, batch, feed);
 
@@ -694,13 +700,26 @@ void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_c
     ++data_bursts;
   }
   if (end <= start) throw TestFailure("rate window not found in the transaction log");
-  const double rate = double(j.length) / double(end - start);
-  progress(format("paged rate: %.3f tuples per cycle (%u tuples in %llu cycles, %llu data bursts, %zu pages)", rate,
-                  j.length, (unsigned long long)(end - start), (unsigned long long)data_bursts, c.used.size()));
+  ZipfRate rate;
+  rate.whole_cycles = end - start;
+  rate.whole = double(j.length) / double(rate.whole_cycles);
+  rate.heaviest_class = heaviest_class_share(c.expected.counts);
+  if (!steady_read_rate(h.hbm.reads(), 0, input_beats(j), j.tuple_bytes(), rate))
+    throw TestFailure("steady rate window not found in the transaction log");
+  for (uint64_t cycle : feed.empty_cycles)
+    rate.empty_ring_polls += cycle >= rate.steady_open && cycle <= rate.steady_open + rate.steady_cycles;
+  progress(format("paged rate: %.3f tuples per cycle (%u tuples in %llu cycles, %llu data bursts, %zu pages)",
+                  rate.whole, j.length, (unsigned long long)rate.whole_cycles, (unsigned long long)data_bursts,
+                  c.used.size()));
   progress(format("ring level: lowest %u pages while feeding, found empty at %llu polls", feed.lowest,
                   (unsigned long long)feed.empty_polls));
-  if (rate < kZipfRateTarget)
-    h.fail(format("paged rate %.3f tuples per cycle is below the target of %.1f", rate, kZipfRateTarget));
+  return rate;
+}
+
+void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_const) {
+  const ZipfRate rate = zipf_pass(h, label, 64 * 1024, 20, hash_const);
+  if (rate.whole < kZipfRateTarget)
+    h.fail(format("paged rate %.3f tuples per cycle is below the target of %.1f", rate.whole, kZipfRateTarget));
 }
 
 void test_paged_zipf(Harness& h) { run_paged_zipf(h, "zipf 1.0 into 1024 paged", nullptr); }
@@ -1153,6 +1172,10 @@ void test_paged_backpressure(Harness& h) {
 }
 
 }  // namespace
+
+ZipfRate paged_zipf_job(Harness& h, const std::string& label, uint32_t length, unsigned shift, uint64_t hash_const) {
+  return zipf_pass(h, label, length, shift, &hash_const);
+}
 
 static RegisterTests paged_registration{
     {"paged_regs", "paged build: page ring registers, reset values and field widths", test_paged_regs},
