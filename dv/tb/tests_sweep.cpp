@@ -188,7 +188,8 @@ void test_paged_zipf_bank_sweep(Harness& h) {
       const ZipfRate rate = paged_zipf_job(h, job_label(shift, constant), length, shift, constant);
       if (rate.empty_ring_polls)
         throw TestFailure(format("test setup: the free-page ring was found empty %llu times in the steady window, so "
-                                 "the rate was not taken with the ring filled", (unsigned long long)rate.empty_ring_polls));
+                                 "the rate was not taken with the ring filled",
+                                 (unsigned long long)rate.empty_ring_polls));
       progress(format("single-pass rate %.3f tuples per cycle over %llu tuples in %llu cycles", rate.steady,
                       (unsigned long long)rate.steady_tuples, (unsigned long long)rate.steady_cycles));
       jobs.push_back({shift, constant, rate});
