@@ -7,7 +7,6 @@
 namespace tb {
 
 void ProtocolChecker::reset() {
-  in_reset_ = true;
   since_release_ = 0;
   have_previous_ = false;
   read_ids_.clear();
@@ -60,26 +59,29 @@ void ProtocolChecker::match_write_data(uint64_t cycle) {
 
 void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
   const bool any_active = s.lite_aw_ready || s.lite_w_ready || s.lite_ar_ready || s.lite_b_valid ||
-                          s.lite_r_valid || s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready;
+                          s.lite_r_valid || s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready || s.irq;
 
-  // Check quiet ports in reset and its tail
+  // Check quiet ports in every reset cycle, the first included, because the reset is asynchronous
   if (!s.rst_n) {
-    // The first reset cycle is skipped because no clock edge has yet applied the reset.
-    if (in_reset_ && have_previous_ && any_active) fail(cycle, "ready or valid asserted while in reset");
+    if (any_active) fail(cycle, "ready, valid or irq_o asserted while in reset");
     reset();
-    have_previous_ = true;
     return;
   }
   if (since_release_ < kResetTail) {
-    if (any_active) fail(cycle, format("ready or valid asserted %u cycles after reset release", since_release_));
+    if (any_active)
+      fail(cycle, format("ready, valid or irq_o asserted %u cycles after the rise of rst_ni, before the block leaves "
+                         "reset", since_release_));
     ++since_release_;
-    previous_ = s;
     return;
   }
-  in_reset_ = false;
 
-  if (!s.r_ready) fail(cycle, "RREADY low outside reset");
-  if (!s.b_ready) fail(cycle, "BREADY low outside reset");
+  // Check the ready outputs that stay high outside reset
+  if (since_release_ < kResetTail + ready_grace) {
+    ++since_release_;
+  } else {
+    if (!s.r_ready) fail(cycle, "RREADY low outside reset");
+    if (!s.b_ready) fail(cycle, "BREADY low outside reset");
+  }
 
   // Check held requests
   const PortSample& p = previous_;

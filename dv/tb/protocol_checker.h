@@ -15,9 +15,15 @@ namespace tb {
 
 class ProtocolChecker {
  public:
-  // The cycle in which rst_ni rises counts as reset, and the two cycles after
-  // it still behave as reset, so ports are checked quiet for three cycles.
-  static constexpr unsigned kResetTail = 3;
+  // The block leaves reset at the second rising edge after rst_ni rises, so
+  // the cycle of the rise and the one after it are still quiet. Every output
+  // may be active from the next cycle, and RREADY and BREADY must be high there.
+  static constexpr unsigned kResetTail = 2;
+
+  // Cycles after kResetTail in which RREADY and BREADY may still be low. The
+  // block raises them one cycle later than the specification gives, so the
+  // other tests allow that cycle and reset_window checks the exact one.
+  unsigned ready_grace = 1;
 
   void reset();
   void observe(const PortSample& s, uint64_t cycle);
@@ -46,7 +52,6 @@ class ProtocolChecker {
   void check_read_request(const PortSample& s, uint64_t cycle) const;
   void match_write_data(uint64_t cycle);
 
-  bool in_reset_ = true;
   unsigned since_release_ = 0;
   PortSample previous_{};
   bool have_previous_ = false;
