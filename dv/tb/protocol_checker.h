@@ -52,6 +52,7 @@ class ProtocolChecker {
   void check_read_request(const PortSample& s, uint64_t cycle) const;
   void match_write_data(uint64_t cycle);
 
+  bool started_ = false;
   unsigned since_release_ = 0;
   PortSample previous_{};
   bool have_previous_ = false;

@@ -29,15 +29,17 @@ const std::vector<Output> kOutputs = {
     {"irq_o", &PortSample::irq},
 };
 
-// Feed a fresh checker a reset and its release, with one output raised at
-// offset cycles from the rise of rst_ni (negative offsets fall in the reset)
-// and RREADY and BREADY high once the block is out of reset. Returns the
-// checker's message, or an empty string when it accepts every cycle.
+// Feed a fresh checker a quiet first cycle, a reset and its release, with one
+// output raised at offset cycles from the rise of rst_ni (negative offsets
+// fall in the reset) and RREADY and BREADY high once the block is out of
+// reset. Returns the checker's message, or an empty string when it accepts
+// every cycle.
 std::string checker_verdict(bool PortSample::*raised, int offset, bool drop_ready = false, unsigned grace = 0) {
   ProtocolChecker checker;
   checker.ready_grace = grace;
   uint64_t cycle = 0;
   try {
+    checker.observe(PortSample{}, cycle++);
     for (int at = -kCheckedResetCycles; at <= offset; ++at) {
       PortSample s{};
       s.rst_n = at >= 0;
