@@ -33,9 +33,19 @@ Checks on every job
 The protocol checker applies the rules of the Checks section of the testbench
 README in every cycle of every test. The rules that matter most here are that
 AR, AW and W hold until READY, that IDs are never reused while outstanding,
-that no ready or valid output is high in reset or in the three cycles from its
-release, and that no ARVALID or AWVALID is newly asserted after an error
-response.
+and that no ARVALID or AWVALID is newly asserted after an error response.
+
+The block leaves reset at the second rising clock edge after ``rst_ni`` rises,
+so the cycle in which ``rst_ni`` rises and the next one still count as reset.
+The checker fails a test when a ready or valid output, or ``irq_o``, is high
+in any reset cycle or in those two cycles. The first cycle of a reset is
+checked too, because the reset is asynchronous, except in the first cycle of
+a run. From a random initial state the synchronized reset can start low, and
+the simulator then resets the flops behind it only at the first clock edge.
+From the third cycle every output may be active, and RREADY and BREADY must be
+high. The block raises RREADY and BREADY one cycle later than that, so the
+checker of every test except ``reset_window`` allows one more cycle for that
+rule, and ``reset_window`` fails on it.
 
 After every job, the testbench checks the following:
 
@@ -97,6 +107,40 @@ misses the target.
      - Paged rate with the window of ``paged_zipf``
      - the job of ``paged_zipf`` with the hash constants 0x715584689c7fb499 and 0xfdd649f24780a6b1, which put 50% and 55% of the key weight in one fill bank if the bank is ``p % 8``
      - at least 2.0 tuples per cycle for each
+   * - ``zipf_bank_sweep``
+     - Scatter rate in the steady window defined below, printed beside the rate with the window of ``uc1``, which has no target here
+     - 64 jobs of 8,192 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions. There are 16 odd constants drawn from the seed, each run at shifts 0, 20, 28 (bits 28 to 37, across bit 32) and 52.
+     - at least 2.0 tuples per cycle for each job
+   * - ``paged_zipf_bank_sweep``
+     - Paged rate in the steady window over the single pass, printed beside the rate with the window of ``paged_zipf``, which has no target here
+     - the jobs of ``zipf_bank_sweep`` with 16,384 tuples each, on 16 KB pages, with the ring filled before the submit and kept filled
+     - at least 2.0 tuples per cycle for each job
+
+The steady window covers the middle three quarters of one read pass (the
+scatter pass, or the single pass of the paged build). Let B be the number of
+input beats. The window opens at the AR handshake of the burst that starts at
+or after beat B/8 of the pass, and closes at the AR handshake of the burst that
+starts at or after beat 7B/8. The rate is the number of tuples in the bursts
+requested in between, divided by the cycles between the two handshakes. Reads
+are never stalled, so the block requests input only as fast as it takes tuples
+in, and what it holds ahead of that is about the same at both ends of the
+window. The window leaves out the first read latency and the drain of the
+partial lines at the end of the job. At 1,024 partitions those cost about 2,000
+cycles whatever the job length, which is why the windows of ``uc2_zipf`` and
+``paged_zipf`` need long jobs. The sweep jobs are kept short so that each
+build's sweep takes about three minutes of processor time. A paged job takes a page
+for nearly every partition, up to 1,024, and the testbench can push only one
+page every four to eight cycles through the registers, so the paged jobs are
+twice as long to keep the ring filled. A paged job fails as a setup error when
+a poll of ``PAGE_COUNT`` in the window finds the ring empty.
+
+Each list entry runs the 16 constants at one shift (``+shift+N``), and the
+test prints every job's figure, the lowest and the jobs below the target.
+``+constant+C`` runs one constant and ``+tuples+N`` sets the job length. For
+example, this runs one job at the length of ``uc2_zipf``, where the steady
+window and the window of ``uc1`` can be compared::
+
+  build/sim/lhj_tb --test zipf_bank_sweep --seed 1 +shift+28 +constant+0x6775dc7701564f61 +tuples+262144
 
 The credit overhead is measured where writes wait for credits. The 400-cycle
 memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input
@@ -136,6 +180,9 @@ figure.
    * - ``uc2_zipf``
      - scatter rate with Zipf 1.0 keys at 1,024 partitions
      - use case 2, R8
+   * - ``zipf_bank_sweep``, ``paged_zipf_bank_sweep``
+     - Zipf 1.0 at 1,024 partitions over 16 hash constants and 4 shifts on each build
+     - use case 2, use case 4
    * - ``uc2_single``
      - 30,000 tuples with every key in one partition, at 2, 1,024 and 4,096 partitions, for the last partition and a random one
      - use case 2
@@ -189,7 +236,10 @@ partition bits, with half of the partitions empty, and checks it byte for byte.
 Reset tests check that every ready, valid and ``irq_o`` output is low in every
 cycle of the reset, including the first, because the reset is asynchronous.
 After the release, an AXI4-Lite write and a read are presented together in the
-first cycle and must complete once the block leaves reset.
+first cycle and must complete once the block leaves reset. The memory ports
+take no request from outside, so their first access after a reset is a
+response accepted with RREADY or BREADY, which must be high in the first cycle
+out of reset, and the first request of a job submitted at once.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +257,9 @@ first cycle and must complete once the block leaves reset.
    * - ``reset_mid_job``
      - reset at a random point of a job and a register write in the first cycle after the release
      - use case 6, resets
+   * - ``reset_window``
+     - First a check of the checker alone. It is fed a reset and its release with one ready or valid output or ``irq_o`` high, and must fail on it in the first and last reset cycle and in the two cycles from the rise of ``rst_ni`` and pass it in the third. It must fail on RREADY low in the third cycle, and with one cycle of grace in the fourth only. Then four resets of the block, each followed by a write and a read of one staging word presented together 0, 1, 2 and 3 cycles after the rise, which must complete with the reset value or the new value read, and a fifth reset followed at once by a job (a zero-length job in the paged build, which writes its directory only). The cycle of each handshake, of the first AR and AW and of the rise of RREADY and BREADY is printed, and RREADY and BREADY must rise in the third cycle. Run on both builds.
+     - resets
    * - ``cpl_full``
      - 128 small jobs without a pop. Jobs 64 and 65 wait while the completion queue is full, with ``STATUS`` busy clear and none of their input read. The ring then fills, one more submit is dropped and sets ``EVENTS`` bit 2, job 64 runs only after a pop, and all 128 records come in order.
      - ring wrap with completions unread
