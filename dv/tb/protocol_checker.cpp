@@ -3,11 +3,11 @@
 #include "protocol_checker.h"
 
 #include <algorithm>
+#include <utility>
 
 namespace tb {
 
 void ProtocolChecker::reset() {
-  in_reset_ = true;
   since_release_ = 0;
   have_previous_ = false;
   read_ids_.clear();
@@ -58,28 +58,49 @@ void ProtocolChecker::match_write_data(uint64_t cycle) {
   }
 }
 
+// Names of the ready, valid and interrupt outputs that are high
+static std::string active_outputs(const PortSample& s) {
+  const std::pair<bool, const char*> outputs[] = {
+      {s.lite_aw_ready, "s_axil_awready_o"}, {s.lite_w_ready, "s_axil_wready_o"}, {s.lite_b_valid, "s_axil_bvalid_o"},
+      {s.lite_ar_ready, "s_axil_arready_o"}, {s.lite_r_valid, "s_axil_rvalid_o"}, {s.ar_valid, "m_axi_arvalid_o"},
+      {s.r_ready, "m_axi_rready_o"},         {s.aw_valid, "m_axi_awvalid_o"},     {s.w_valid, "m_axi_wvalid_o"},
+      {s.b_ready, "m_axi_bready_o"},         {s.irq, "irq_o"}};
+  std::string names;
+  for (const auto& [high, name] : outputs)
+    if (high) names += (names.empty() ? "" : ", ") + std::string(name);
+  return names;
+}
+
 void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
   const bool any_active = s.lite_aw_ready || s.lite_w_ready || s.lite_ar_ready || s.lite_b_valid ||
-                          s.lite_r_valid || s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready;
+                          s.lite_r_valid || s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready || s.irq;
 
-  // Check quiet ports in reset and its tail
+  // Check quiet ports in every reset cycle, the first included, because the reset is asynchronous.
+  // The first cycle of the run is left out. From a random initial state the
+  // synchronized reset may start low, and the simulator then resets the flops
+  // behind it only at the first clock edge, where silicon would hold them at once.
+  const bool first = !started_;
+  started_ = true;
   if (!s.rst_n) {
-    // The first reset cycle is skipped because no clock edge has yet applied the reset.
-    if (in_reset_ && have_previous_ && any_active) fail(cycle, "ready or valid asserted while in reset");
+    if (any_active && !first) fail(cycle, format("%s high in reset", active_outputs(s).c_str()));
     reset();
-    have_previous_ = true;
     return;
   }
   if (since_release_ < kResetTail) {
-    if (any_active) fail(cycle, format("ready or valid asserted %u cycles after reset release", since_release_));
+    if (any_active)
+      fail(cycle, format("%s high %u cycles after the rise of rst_ni, before the block leaves reset",
+                         active_outputs(s).c_str(), since_release_));
     ++since_release_;
-    previous_ = s;
     return;
   }
-  in_reset_ = false;
 
-  if (!s.r_ready) fail(cycle, "RREADY low outside reset");
-  if (!s.b_ready) fail(cycle, "BREADY low outside reset");
+  // Check the ready outputs that stay high outside reset
+  if (since_release_ < kResetTail + ready_grace) {
+    ++since_release_;
+  } else {
+    if (!s.r_ready) fail(cycle, "RREADY low outside reset");
+    if (!s.b_ready) fail(cycle, "BREADY low outside reset");
+  }
 
   // Check held requests
   const PortSample& p = previous_;

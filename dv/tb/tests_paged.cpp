@@ -10,6 +10,7 @@
 #include "lhj_regs.h"
 #include "paged_ring.h"
 #include "tests.h"
+#include "zipf_sweep.h"
 
 namespace tb {
 
@@ -40,6 +41,7 @@ struct PagedState {
   RingMirror ring;
   std::vector<AwEvent> aw_log;
   size_t bytes_mark = 0;
+  uint64_t batch_start = 0;
 };
 
 PagedState state;
@@ -219,13 +221,17 @@ struct Feed {
   bool check_overflow_event = true;
   unsigned lowest = lhj::kPageRingDepth;
   uint64_t empty_polls = 0;
+  std::vector<uint64_t> empty_cycles;
 };
 
 void feed_ring(Harness& h, Feed& feed) {
   if (feed.supply.empty()) return;
   unsigned count = page_count(h);
   feed.lowest = std::min(feed.lowest, count);
-  feed.empty_polls += count == 0;
+  if (count == 0) {
+    ++feed.empty_polls;
+    feed.empty_cycles.push_back(h.cycle());
+  }
   while (count < feed.level && !feed.supply.empty()) {
     push_page(h, state.ring, feed.supply.front());
     feed.supply.pop_front();
@@ -357,7 +363,8 @@ void check_paged_job(Harness& h, PagedCase& c) {
 void check_progress(Harness& h, const PagedCase& c) {
   const uint64_t last_aw = state.aw_log.empty() ? 0 : state.aw_log.back().cycle;
   const uint64_t last_ar = h.hbm.reads().empty() ? 0 : h.hbm.reads().back().cycle;
-  if (h.cycle() < std::max(last_aw, last_ar) + 5000 || h.hbm.reads_outstanding() || h.hbm.writes_outstanding()) return;
+  const uint64_t last = std::max({last_aw, last_ar, state.batch_start});
+  if (h.cycle() < last + 5000 || h.hbm.reads_outstanding() || h.hbm.writes_outstanding()) return;
   const unsigned count = page_count(h);
   const uint32_t status = h.read_reg(LHJ_REG_STATUS);
   const lhj::RingPage head = read_head(h);
@@ -382,6 +389,7 @@ void start_batch(Harness& h, std::vector<PagedCase>& batch) {
   arm_jobs(h, jobs);
   state.bytes_mark = 0;
   for (const PagedCase& c : batch) start_paged(h, c.job, c.label);
+  state.batch_start = h.cycle();
 }
 
 // Take completions in order, feeding pages, and check each job as it completes.
@@ -463,7 +471,11 @@ PagedCase run_paged(Harness& h, const lhj::Job& j, const std::string& label, Fee
 
 void reset_state(Harness& h) {
   require_paged_build(h);
+
+  // Keep the copy of PAGE_PUSH_HI, because the block holds the register until it is reset
+  const uint32_t push_high = state.ring.push_high;
   state.ring = RingMirror{};
+  state.ring.push_high = push_high;
   watch_aw(h);
 }
 
@@ -649,12 +661,12 @@ void test_paged_mixed(Harness& h) {
 }
 
 // Zipf 1.0 into 1024 partitions on the single pass, with the drawn hash constant unless one is given
-void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_const) {
+ZipfRate zipf_pass(Harness& h, const std::string& label, uint32_t length, unsigned shift, const uint64_t* hash_const) {
   reset_state(h);
   h.hbm.config = HbmConfig{};
   h.hbm.config.fixed_latency = true;
   h.lite_random = false;
-  lhj::Job j = make_paged_job(h, 64 * 1024, LHJ_TUPLE_8, true, true, 10, 20, LHJ_PAGE_16K);
+  lhj::Job j = make_paged_job(h, length, LHJ_TUPLE_8, true, true, 10, shift, LHJ_PAGE_16K);
   j.in_addr &= ~uint64_t(63);
   if (hash_const) j.hash_const = *hash_const;
   lhj::StimSpec spec;
@@ -671,6 +683,7 @@ void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_c
   feed_ring(h, feed);
   feed.lowest = lhj::kPageRingDepth;
   feed.empty_polls = 0;
+  feed.empty_cycles.clear();
   start_batch(h, batch);
   finish_batch(h, batch, feed);
 
@@ -687,13 +700,26 @@ void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_c
     ++data_bursts;
   }
   if (end <= start) throw TestFailure("rate window not found in the transaction log");
-  const double rate = double(j.length) / double(end - start);
-  progress(format("paged rate: %.3f tuples per cycle (%u tuples in %llu cycles, %llu data bursts, %zu pages)", rate,
-                  j.length, (unsigned long long)(end - start), (unsigned long long)data_bursts, c.used.size()));
+  ZipfRate rate;
+  rate.whole_cycles = end - start;
+  rate.whole = double(j.length) / double(rate.whole_cycles);
+  rate.heaviest_class = heaviest_class_share(c.expected.counts);
+  if (!steady_read_rate(h.hbm.reads(), 0, input_beats(j), j.tuple_bytes(), rate))
+    throw TestFailure("steady rate window not found in the transaction log");
+  for (uint64_t cycle : feed.empty_cycles)
+    rate.empty_ring_polls += cycle >= rate.steady_open && cycle <= rate.steady_open + rate.steady_cycles;
+  progress(format("paged rate: %.3f tuples per cycle (%u tuples in %llu cycles, %llu data bursts, %zu pages)",
+                  rate.whole, j.length, (unsigned long long)rate.whole_cycles, (unsigned long long)data_bursts,
+                  c.used.size()));
   progress(format("ring level: lowest %u pages while feeding, found empty at %llu polls", feed.lowest,
                   (unsigned long long)feed.empty_polls));
-  if (rate < kZipfRateTarget)
-    h.fail(format("paged rate %.3f tuples per cycle is below the target of %.1f", rate, kZipfRateTarget));
+  return rate;
+}
+
+void run_paged_zipf(Harness& h, const std::string& label, const uint64_t* hash_const) {
+  const ZipfRate rate = zipf_pass(h, label, 64 * 1024, 20, hash_const);
+  if (rate.whole < kZipfRateTarget)
+    h.fail(format("paged rate %.3f tuples per cycle is below the target of %.1f", rate.whole, kZipfRateTarget));
 }
 
 void test_paged_zipf(Harness& h) { run_paged_zipf(h, "zipf 1.0 into 1024 paged", nullptr); }
@@ -1165,6 +1191,10 @@ void test_paged_backpressure(Harness& h) {
 }
 
 }  // namespace
+
+ZipfRate paged_zipf_job(Harness& h, const std::string& label, uint32_t length, unsigned shift, uint64_t hash_const) {
+  return zipf_pass(h, label, length, shift, &hash_const);
+}
 
 static RegisterTests paged_registration{
     {"paged_regs", "paged build: page ring registers, reset values and field widths", test_paged_regs},
