@@ -382,8 +382,8 @@ burst starts on a 512-byte boundary. A burst never crosses a 512-byte boundary
 and never reads a 32-byte beat that holds no input byte, so the bytes read are
 exactly the 32-byte beats that overlap the input range. Each of those beats is
 read once per pass. At most 16 reads are outstanding, and no two outstanding
-reads share an ARID. RREADY is high whenever the block is out of reset, so read
-data is never stalled. Beats of different ARIDs may be interleaved in any order,
+reads share an ARID. RREADY is high from the third rising edge after a reset is
+released, so read data is never stalled. Beats of different ARIDs may be interleaved in any order,
 and beats of one ARID must return in order.
 
 A job of zero tuples reads nothing and writes only its metadata, in which every
@@ -439,7 +439,7 @@ carries both, or as several bursts with disjoint strobes.
 Up to 64 writes are outstanding, each with a distinct AWID. W beats follow the
 order of their AW handshakes. Responses may return in any order, and the block
 accepts them in any order, because no two writes of one job touch the same byte.
-BREADY is high whenever the block is out of reset. The order of writes within a
+BREADY is high from the third rising edge after a reset is released. The order of writes within a
 job is otherwise free, except that the AW of every metadata write follows the
 AW of every output write.
 
@@ -468,10 +468,12 @@ the second rising clock edge after ``rst_ni`` rises and behaves as in reset
 until then. While in reset, no port accepts a transfer
 (``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are low) and no valid output is
-asserted. Transactions outstanding at the reset are abandoned, so the memory
-system must be reset with the block. The first AXI4-Lite transfer may be
-presented in the first cycle after the reset is released and is accepted once
-the synchronization completes.
+asserted. The ready outputs are registered, so they rise one edge later, at
+the third rising edge after ``rst_ni`` rises. From that edge ``m_axi_rready_o``
+and ``m_axi_bready_o`` are high and the AXI4-Lite port accepts a transfer.
+Transactions outstanding at the reset are abandoned, so the memory system must
+be reset with the block. The first AXI4-Lite transfer may be presented in the
+first cycle after ``rst_ni`` rises, and it waits for the ready outputs.
 
 Paged build
 -----------

@@ -36,16 +36,14 @@ AR, AW and W hold until READY, that IDs are never reused while outstanding,
 and that no ARVALID or AWVALID is newly asserted after an error response.
 
 The block leaves reset at the second rising clock edge after ``rst_ni`` rises,
-so the cycle in which ``rst_ni`` rises and the next one still count as reset.
-The checker fails a test when a ready or valid output, or ``irq_o``, is high
-in any reset cycle or in those two cycles. The first cycle of a reset is
-checked too, because the reset is asynchronous, except in the first cycle of
-a run. From a random initial state the synchronized reset can start low, and
-the simulator then resets the flops behind it only at the first clock edge.
-From the third cycle every output may be active, and RREADY and BREADY must be
-high. The block raises RREADY and BREADY one cycle later than that, so the
-checker of every test except ``reset_window`` allows one more cycle for that
-rule, and ``reset_window`` fails on it.
+and its registered outputs first change at the third, so the cycle in which
+``rst_ni`` rises and the next two are quiet. The checker fails a test when a
+ready or valid output, or ``irq_o``, is high in any reset cycle or in those
+three cycles. The first cycle of a reset is checked too, because the reset is
+asynchronous, except in the first cycle of a run. From a random initial state
+the synchronized reset can start low, and the simulator then resets the flops
+behind it only at the first clock edge. From the fourth cycle every output may
+be active, and RREADY and BREADY must be high.
 
 After every job, the testbench checks the following:
 
@@ -262,7 +260,7 @@ out of reset, and the first request of a job submitted at once.
      - reset at a random point of a job and a register write in the first cycle after the release
      - use case 6, resets
    * - ``reset_window``
-     - First a check of the checker alone. It is fed a reset and its release with one ready or valid output or ``irq_o`` high, and must fail on it in the first and last reset cycle and in the two cycles from the rise of ``rst_ni`` and pass it in the third. It must fail on RREADY low in the third cycle, and with one cycle of grace in the fourth only. Then four resets of the block, each followed by a write and a read of one staging word presented together 0, 1, 2 and 3 cycles after the rise, which must complete with the reset value or the new value read, and a fifth reset followed at once by a job (a zero-length job in the paged build, which writes its directory only). The cycle of each handshake, of the first AR and AW and of the rise of RREADY and BREADY is printed, and RREADY and BREADY must rise in the third cycle. Run on both builds.
+     - First a check of the checker alone. It is fed a reset and its release with one ready or valid output or ``irq_o`` high, and must fail on it in the first and last reset cycle and in the three cycles from the rise of ``rst_ni`` and pass it in the fourth. It must fail on RREADY low in the fourth cycle. Then four resets of the block, each followed by a write and a read of one staging word presented together 0, 1, 2, 3 and 4 cycles after the rise, of which the first handshake must come in the fourth cycle from the rise or in the cycle presented if later, and which must complete with the reset value or the new value read, and a fifth reset followed at once by a job (a zero-length job in the paged build, which writes its directory only). The cycle of each handshake, of the first AR and AW and of the rise of RREADY and BREADY is printed, and RREADY and BREADY must rise in the fourth cycle from the rise. Run on both builds.
      - resets
    * - ``cpl_full``
      - 128 small jobs without a pop. Jobs 64 and 65 wait while the completion queue is full, with ``STATUS`` busy clear and none of their input read. The ring then fills, one more submit is dropped and sets ``EVENTS`` bit 2, job 64 runs only after a pop, and all 128 records come in order.

@@ -88,19 +88,15 @@ void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
   }
   if (since_release_ < kResetTail) {
     if (any_active)
-      fail(cycle, format("%s high %u cycles after the rise of rst_ni, before the block leaves reset",
+      fail(cycle, format("%s high %u cycles after the rise of rst_ni, before the outputs leave reset",
                          active_outputs(s).c_str(), since_release_));
     ++since_release_;
     return;
   }
 
   // Check the ready outputs that stay high outside reset
-  if (since_release_ < kResetTail + ready_grace) {
-    ++since_release_;
-  } else {
-    if (!s.r_ready) fail(cycle, "RREADY low outside reset");
-    if (!s.b_ready) fail(cycle, "BREADY low outside reset");
-  }
+  if (!s.r_ready) fail(cycle, "RREADY low outside reset");
+  if (!s.b_ready) fail(cycle, "BREADY low outside reset");
 
   // Check held requests
   const PortSample& p = previous_;

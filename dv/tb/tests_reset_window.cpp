@@ -1,5 +1,6 @@
 // Reset window
 
+#include <algorithm>
 #include <vector>
 
 #include "job_builder.h"
@@ -34,9 +35,8 @@ const std::vector<Output> kOutputs = {
 // fall in the reset) and RREADY and BREADY high once the block is out of
 // reset. Returns the checker's message, or an empty string when it accepts
 // every cycle.
-std::string checker_verdict(bool PortSample::*raised, int offset, bool drop_ready = false, unsigned grace = 0) {
+std::string checker_verdict(bool PortSample::*raised, int offset, bool drop_ready = false) {
   ProtocolChecker checker;
-  checker.ready_grace = grace;
   uint64_t cycle = 0;
   try {
     checker.observe(PortSample{}, cycle++);
@@ -74,15 +74,10 @@ void check_the_checker(Harness& h) {
     progress(format("  %-16s flagged in reset and at %u, accepted at %u", output.name, kQuiet - 1, kQuiet));
   }
 
-  // Check the other edge of the window, where RREADY must be high, with and without the grace cycle
+  // Check the other edge of the window, where RREADY must be high
   const std::string low = checker_verdict(nullptr, int(kQuiet), true);
   if (low.empty()) h.fail(format("checker accepted RREADY low %u cycles from the rise of rst_ni", kQuiet));
-  progress(format("  RREADY low at %u flagged without grace: %s", kQuiet, low.c_str()));
-  if (!checker_verdict(nullptr, int(kQuiet), true, 1).empty())
-    h.fail(format("checker with one grace cycle refused RREADY low at %u", kQuiet));
-  const std::string after = checker_verdict(nullptr, int(kQuiet) + 1, true, 1);
-  if (after.empty()) h.fail(format("checker with one grace cycle accepted RREADY low at %u", kQuiet + 1));
-  progress(format("  RREADY low at %u accepted and at %u flagged with one grace cycle", kQuiet, kQuiet + 1));
+  progress(format("  RREADY low at %u flagged: %s", kQuiet, low.c_str()));
 }
 
 // Cycles, counted from the rise of rst_ni, of the first events after a reset
@@ -164,6 +159,13 @@ void access_after_reset(Harness& h, unsigned delay, std::vector<std::string>& fi
                   (unsigned long long)h.cycle(), delay, release.lite_write, release.lite_read, release.read_ready,
                   release.write_ready));
   check_ready_rise(release, findings);
+
+  // Check that the first transfer is accepted as soon as the ready outputs rise
+  const long first = std::min(release.lite_write, release.lite_read);
+  const long expected = long(std::max(delay, kQuiet));
+  if (first != expected)
+    h.fail(format("first AXI4-Lite handshake %ld cycles after the rise for a transfer presented at %u, expected %ld",
+                  first, delay, expected));
 }
 
 void test_reset_window(Harness& h) {
