@@ -25,18 +25,19 @@ void expect_named_build(Kit& kit) {
 }
 
 // Check that nothing moves while the engine is held
-void expect_held(Kit& kit, unsigned waiting, unsigned records, const std::string& when) {
+void expect_held(Kit& kit, unsigned waiting, unsigned records, const std::string& when,
+                 unsigned cycles = kHeldCycles) {
   Harness& h = kit.h;
   const size_t reads = h.hbm.reads().size(), writes = h.hbm.writes().size();
   const uint64_t valid = h.checker.request_valid_cycles;
-  h.step(kHeldCycles);
+  h.step(cycles);
   expect_reg(h, LHJ_REG_RING_COUNT, 0x7F, waiting, "RING_COUNT " + when);
   expect_reg(h, LHJ_REG_CPL_COUNT, 0x7F, records, "CPL_COUNT " + when);
   expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS " + when);
   if (h.hbm.reads().size() != reads || h.hbm.writes().size() != writes || h.checker.request_valid_cycles != valid)
     h.fail(format("memory requests %s (%zu reads and %zu writes)", when.c_str(), h.hbm.reads().size() - reads,
                   h.hbm.writes().size() - writes));
-  progress(format("[%llu] held for %u cycles %s, %u descriptors waiting", (unsigned long long)h.cycle(), kHeldCycles,
+  progress(format("[%llu] held for %u cycles %s, %u descriptors waiting", (unsigned long long)h.cycle(), cycles,
                   when.c_str(), waiting));
 }
 
@@ -359,6 +360,255 @@ void test_enable_meet_take(Harness& h) {
   kit.check(m.jobs, pages);
 }
 
+// Clearing ENABLE around a take placed by ABORT
+
+constexpr long kNoWrite = LONG_MIN;
+constexpr uint32_t kAbortEnabled = LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT;
+constexpr uint32_t kTakeLength = 256;
+constexpr unsigned kSettleCycles = 300;
+constexpr unsigned kTakeHeldCycles = 500;
+constexpr unsigned kAbortsPastTake = 3;
+
+// What one trial saw, with offsets counted from the last response of job A
+struct TakeTrial {
+  long post = 0;
+  long first_read = LONG_MAX;
+  bool taken = false;
+  uint8_t status = 0;
+};
+
+// Rule violations, kept so that the whole sweep is printed before the failure
+std::vector<std::string> take_findings;
+
+void take_finding(Harness& h, const std::string& what) {
+  take_findings.push_back(what);
+  progress(format("[%llu]   finding: %s", (unsigned long long)h.cycle(), what.c_str()));
+}
+
+// Job A, of zero length, holds the engine on its write responses while job B
+// and the zero-length job C wait in the ring. The CONTROL write is handed over
+// offset cycles after the last of A's responses, and B's responses are held in
+// turn, so a B that was taken still runs when the registers are read. With
+// expect_taken at 0 or 1 the write clears ENABLE, which is set again once the
+// outcome is checked.
+TakeTrial take_trial(Kit& kit, unsigned lag, uint32_t data, long offset, int expect_taken) {
+  Harness& h = kit.h;
+  const bool clear = expect_taken >= 0;
+  const std::string at = offset == kNoWrite ? std::string("no write")
+                                            : format("%s at %+ld", clear ? "clear" : "abort", offset);
+
+  // Queue A with its completion interrupt, and B and C behind it
+  lhj::Job first = kit.job(0, LHJ_TUPLE_8, 1);
+  first.irq = true;
+  std::vector<JobCase> jobs;
+  jobs.push_back(kit.prepare(first, "held job, " + at));
+  jobs.push_back(kit.prepare(kit.job(kTakeLength, LHJ_TUPLE_8, 4, LHJ_PAGE_4K), "job at the take, " + at));
+  jobs.push_back(kit.prepare(kit.job(0, LHJ_TUPLE_8, 1), "job behind it, " + at));
+  for (const JobCase& c : jobs) kit.feed(c);
+  const size_t pages_before = kit.ring.queued();
+  h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+  kit.begin({&jobs[0], &jobs[1], &jobs[2]});
+  lhj::Engine engine;
+  engine.set_enable(true);
+  h.hbm.hold_b = true;
+  for (const JobCase& c : jobs) {
+    h.submit(c.job);
+    engine.submit(c.job);
+  }
+  engine.take();
+
+  // Wait until A has presented every write and waits on its responses
+  h.set_deadline(h.cycle() + 20000, "the held zero-length job");
+  for (unsigned quiet = 0; quiet < kQuietCycles;) {
+    h.step();
+    const PortSample& s = h.sample();
+    const bool settled =
+        h.hbm.writes_outstanding() > 0 && !h.checker.aw_without_data() && !h.hbm.unmatched_w_beats();
+    quiet = s.ar_valid || s.aw_valid || s.w_valid || !settled ? 0 : quiet + 1;
+  }
+
+  // Release A's responses and hand the write over at its offset
+  const unsigned held = unsigned(h.hbm.writes_outstanding());
+  const uint64_t release = h.cycle() + kReleaseLead;
+  const uint64_t last = release + held - 1;
+  uint64_t handshake = 0, last_seen = 0, requests_at_last = 0;
+  Flow flow;
+  {
+    Probe probe(h, jobs[1].job, kit.paged);
+    probe.exclude({jobs[0].job.meta_addr, jobs[0].job.meta_addr + jobs[0].job.meta_bytes()});
+    probe.exclude({jobs[2].job.meta_addr, jobs[2].job.meta_addr + jobs[2].job.meta_bytes()});
+    size_t index = 0;
+    if (offset != kNoWrite) index = probe.plan(LHJ_REG_CONTROL, data, uint64_t(long(last) + offset - long(lag)));
+    unsigned responses = 0;
+    while (!probe.writes_done() || responses < held) {
+      if (h.cycle() == release) h.hbm.hold_b = false;
+      h.step();
+      const PortSample& s = h.sample();
+      if (s.b_valid && s.b_ready && ++responses == held) {
+        last_seen = h.cycle() - 1;
+        requests_at_last = h.checker.request_valid_cycles;
+        h.hbm.hold_b = true;
+      }
+    }
+    if (offset != kNoWrite) handshake = probe.write(index).handshake;
+    h.step(kSettleCycles);
+    flow = probe.flow;
+  }
+  if (last_seen != last || (offset != kNoWrite && long(handshake) - long(last) != offset))
+    throw TestFailure(format("test setup: write handshake at %llu and last response at %llu, planned %llu and %llu",
+                             (unsigned long long)handshake, (unsigned long long)last_seen,
+                             (unsigned long long)(long(last) + (offset == kNoWrite ? 0 : offset)),
+                             (unsigned long long)last));
+  if (!flow.irq_rise) h.fail(format("held job, %s: irq_o did not rise after its responses", at.c_str()));
+
+  // Read the state while B, if taken, is held on its responses
+  TakeTrial t;
+  t.post = long(flow.irq_rise) - long(kIrqLag) - long(last);
+  if (flow.first_ar) t.first_read = long(flow.first_ar) - long(last);
+  const unsigned ring_count = h.read_reg(LHJ_REG_RING_COUNT) & 0x7F;
+  const bool busy = (h.read_reg(LHJ_REG_STATUS) & LHJ_STATUS_BUSY) != 0;
+  const unsigned records = h.completions_waiting();
+  const bool requests = h.checker.request_valid_cycles != requests_at_last;
+  t.taken = ring_count < 2;
+
+  // Check the clear against the engine model
+  if (clear) {
+    engine.complete();
+    if (expect_taken) engine.take();
+    engine.set_enable(false);
+    const std::string where = format("ENABLE cleared at %+ld", offset);
+    if (ring_count != engine.ring_count())
+      take_finding(h, format("%s: RING_COUNT %u, the model gives %zu", where.c_str(), ring_count,
+                             engine.ring_count()));
+    if (busy != engine.running())
+      take_finding(h, format("%s: STATUS busy %d, the model gives %d", where.c_str(), int(busy),
+                             int(engine.running())));
+    if (records != 1)
+      take_finding(h, format("%s: %u records waiting while the job at the take is held, expected 1", where.c_str(),
+                             records));
+    if (expect_taken && !flow.first_ar)
+      take_finding(h, format("%s: the job at the take made no read request", where.c_str()));
+    if (!expect_taken && requests)
+      take_finding(h, format("%s: memory requests after the last response of the held job (first read at %+ld)",
+                             where.c_str(), t.first_read));
+    if (!expect_taken && kit.paged && kit.ring.count() != pages_before)
+      take_finding(h, format("%s: PAGE_COUNT %u with the job left in the ring, %zu pages pushed", where.c_str(),
+                             kit.ring.count(), pages_before));
+  }
+
+  // Release the responses and collect the records
+  h.hbm.hold_b = false;
+  if (clear) {
+    const unsigned done = t.taken ? 2 : 1;
+    kit.wait_records(done, 20000, "the jobs taken before the clear, " + at);
+    h.step(kSettleCycles);
+    expect_held(kit, 3 - done, done, format("after ENABLE cleared at %+ld", offset), kTakeHeldCycles);
+    h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  }
+  kit.wait_records(3, 40000, "the three jobs, " + at);
+
+  // Check the records in order, B from where an abort landed
+  kit.pop_expect(jobs[0]);
+  const Completion record = h.pop_completion();
+  t.status = record.status;
+  if (record.status == LHJ_STATUS_ABORTED && !clear && offset != kNoWrite) {
+    const bool ran = flow.first_ar || flow.data_aws || flow.meta_aws;
+    kit.expect_abort(jobs[1], ran ? lhj::AbortPoint::Running : lhj::AbortPoint::Fetch, 0);
+  }
+  progress(format("[%llu] done '%s': status 0x%02x (%s) count %u", (unsigned long long)h.cycle(),
+                  jobs[1].label.c_str(), record.status, status_name(record.status), record.count));
+  if (record.tag != jobs[1].job.tag || record.status != jobs[1].expect_status || record.count != jobs[1].expect_count)
+    h.fail(format("job '%s': completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x (%s) count %u",
+                  jobs[1].label.c_str(), record.tag, record.status, record.count, jobs[1].job.tag,
+                  jobs[1].expect_status, status_name(jobs[1].expect_status), jobs[1].expect_count));
+  kit.pop_expect(jobs[2]);
+  const uint64_t taken = kit.paged ? pages_before - kit.ring.count() : 0;
+  kit.check(jobs, {0, taken, 0});
+  if (clear) {
+    const bool right = t.taken == bool(expect_taken);
+    progress(format("  ENABLE cleared at %+ld: %s, first read %s", offset, t.taken ? "taken" : "held",
+                    t.first_read == LONG_MAX ? "none" : format("%+ld", t.first_read).c_str()));
+    if (!right)
+      take_finding(h, format("ENABLE cleared %+ld cycles after the last response %s the job, where the interface "
+                             "gives %s",
+                             offset, t.taken ? "let the engine take" : "left in the ring",
+                             expect_taken ? "taken" : "left in the ring"));
+  }
+  return t;
+}
+
+void test_enable_clear_take(Harness& h) {
+  Kit kit(h);
+  expect_named_build(kit);
+  fixed_fabric(h, 40);
+  const unsigned lag = write_lag(h);
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+  h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
+  take_findings.clear();
+
+  // Find A's post and B's first read without a write
+  const TakeTrial reference = take_trial(kit, lag, 0, kNoWrite, -1);
+  if (reference.first_read == LONG_MAX) h.fail("the job at the take made no read in the reference run");
+  progress(format("[%llu] reference: post at %+ld and first read at %+ld from the last response",
+                  (unsigned long long)h.cycle(), reference.post, reference.first_read));
+
+  // Sweep ABORT from two cycles before A's post until it has ended B three times
+  std::map<long, uint8_t> outcome;
+  auto abort_at = [&](long offset) {
+    const TakeTrial t = take_trial(kit, lag, kAbortEnabled, offset, -1);
+    if (t.post != reference.post)
+      throw TestFailure(format("test setup: post at %+ld, the reference gave %+ld", t.post, reference.post));
+    if (t.status != LHJ_STATUS_OK && t.status != LHJ_STATUS_ABORTED)
+      h.fail(format("ABORT at %+ld gave status 0x%02x", offset, t.status));
+    return t.status;
+  };
+  unsigned aborted = 0;
+  for (long offset = reference.post - 2; offset <= reference.first_read + 1 && aborted < kAbortsPastTake; ++offset) {
+    outcome[offset] = abort_at(offset);
+    aborted += outcome[offset] == LHJ_STATUS_ABORTED;
+  }
+  std::string line;
+  long take = LONG_MIN;
+  for (const auto& [offset, status] : outcome) {
+    line += format(" %ld:%s", offset, status_name(status));
+    if (status == LHJ_STATUS_ABORTED && take == LONG_MIN) take = offset - 1;
+    if (status == LHJ_STATUS_OK && take != LONG_MIN)
+      h.fail(format("ABORT at %+ld left the job OK after an earlier offset aborted it", offset));
+  }
+  progress(format("job at the take by ABORT offset:%s", line.c_str()));
+  if (take == LONG_MIN || outcome.begin()->second != LHJ_STATUS_OK)
+    throw TestFailure("test setup: the ABORT sweep found no take");
+  for (unsigned round = 0; round < 2; ++round) {
+    if (abort_at(take) != LHJ_STATUS_OK) h.fail(format("ABORT at the take (%+ld) ended the job", take));
+    if (abort_at(take + 1) != LHJ_STATUS_ABORTED) h.fail(format("ABORT after the take (%+ld) left the job", take + 1));
+  }
+  progress(format("[%llu] the take is %ld cycles after the last response, %ld before the first read",
+                  (unsigned long long)h.cycle(), take, reference.first_read - take));
+
+  // Clear ENABLE around the take, where a clear up to one cycle before it lets it go ahead
+  std::vector<long> offsets;
+  for (long offset = take - 4; offset <= take + 3; ++offset) offsets.push_back(offset);
+  for (unsigned round = 0; round < 4; ++round) offsets.push_back(take - 1);
+  for (unsigned round = 0; round < 2; ++round) offsets.push_back(take - 2);
+  line.clear();
+  unsigned before = 0, before_taken = 0, second = 0, second_held = 0;
+  for (long offset : offsets) {
+    const TakeTrial t = take_trial(kit, lag, 0, offset, offset >= take - 1 ? 1 : 0);
+    if (t.post != reference.post)
+      throw TestFailure(format("test setup: post at %+ld, the reference gave %+ld", t.post, reference.post));
+    line += format(" %ld:%s", offset - take, t.taken ? "taken" : "held");
+    if (offset == take - 1) ++before, before_taken += t.taken;
+    if (offset == take - 2) ++second, second_held += !t.taken;
+  }
+  progress(format("job at the take by ENABLE clear offset from the take:%s", line.c_str()));
+  progress(format("[%llu] a clear one cycle before the take let it go ahead %u of %u times, one two cycles before "
+                  "held the job %u of %u times",
+                  (unsigned long long)h.cycle(), before_taken, before, second_held, second));
+  kit.run_clean("clean job after the sweeps");
+  if (!take_findings.empty())
+    throw TestFailure(format("%s (first of %zu findings)", take_findings.front().c_str(), take_findings.size()));
+}
+
 const RegisterTests registration{
     {"enable_hold", "descriptors held while ENABLE is clear, then run in order", test_enable_hold},
     {"enable_clear", "ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
@@ -367,6 +617,9 @@ const RegisterTests registration{
      test_enable_meet_take},
     {"paged_enable_hold", "paged build: descriptors held while ENABLE is clear", test_enable_hold},
     {"paged_enable_clear", "paged build: ENABLE cleared while a job runs, alone and with ABORT", test_enable_clear},
+    {"enable_clear_take", "ENABLE cleared from four cycles before a take to three after", test_enable_clear_take},
+    {"paged_enable_clear_take", "paged build: ENABLE cleared from four cycles before a take to three after",
+     test_enable_clear_take},
 };
 
 }  // namespace
