@@ -104,7 +104,7 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - The rows for ``ABORT`` and ``ENABLE`` named the cycle of a write but not which of its cycles. An ``ABORT`` one cycle ahead of an error response gives ``ABORTED``, so that row counts the handshake. An ``ABORT`` two cycles ahead of the post meets the done pulse of meta and the job posts ``OK``, and a write that clears ``ENABLE`` one cycle ahead of a take lets the take go ahead, so in handshake terms those rows were off by up to two cycles. AW and W of one write may also arrive in different cycles, and the post, which the 16-cycle bound is measured to, could not be found from the ports.
      - wrong status
      - A write is placed by the later of its AW and W handshakes. The rows give the offsets, so an ``ABORT`` up to two cycles before the post and an ``ENABLE`` clear up to one cycle before a take leave the job to run. The post is two cycles after the handshake of a ``CPL_POP`` that meets it. Trial runs agree with these offsets. This is a change of the documents only.
-     - top ``abort_meet_error``, ``abort_meet_post``; paged ``paged_abort_meet_error``, ``paged_abort_meet_post``; ``ENABLE`` cleared one cycle before a take has no test yet
+     - top ``abort_meet_error``, ``abort_meet_post``, ``enable_clear_take``; paged ``paged_abort_meet_error``, ``paged_abort_meet_post``, ``paged_enable_clear_take``
    * - C3
      - ``ABORT`` with its handshake in the cycle in which hist pulses ``prefix_done``. The request reaches the first cycle of ``PHASE_SCATTER``, so rd sees ``abort_i`` and ``phase_start_i`` together, and the plan did not say which wins. No error response can meet that cycle, because nothing is outstanding in the prefix. If the start wins, rd issues the first read of the pass after the abort and reads the whole input while ctrl waits in ``PHASE_ABORT``, thousands of cycles past the bound.
      - protocol violation, bound missed

@@ -300,6 +300,9 @@ with the first.
    * - ``enable_meet_take``, ``paged_enable_meet_take``
      - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the take as the last offset that the full ring drops. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, and four more times in its cycle. A clear before the take leaves the next descriptor in the ring, and one in its cycle or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
      - engine control
+   * - ``enable_clear_take``, ``paged_enable_clear_take``
+     - fixed 40-cycle fabric. A zero-length job is held on its write responses while a 256-tuple job and a zero-length job wait in the ring, and the responses are released one per cycle. A run without a write gives the post (from ``irq_o``) and the first read of the job at the take. ``ABORT`` with ``ENABLE`` kept set is then handed over from two cycles before the post until it has ended that job three times. The first offset that gives ``ABORTED`` is the cycle after the take, and two more aborts in the cycle of the take and two in the cycle after it must repeat the outcome. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, four more times one cycle before it and twice two cycles before it. A clear up to two cycles before the take must leave ``RING_COUNT`` at 2, ``STATUS`` busy clear and no memory request, with ``PAGE_COUNT`` unchanged in the paged build, and a later clear must let the engine take the job, which makes its first read and, while its responses are held, leaves ``RING_COUNT`` at 1 and ``STATUS`` busy set. No further descriptor may be taken for 500 cycles, and once ``ENABLE`` is set again every job must complete in order and match the model. The post must fall where the reference put it in every trial.
+     - engine control, C2
 
 The remaining tests of the list cover the functional corners.
 
