@@ -566,8 +566,8 @@ Where requests meet
 
    * - Requests
      - Outcome
-   * - a submit in the cycle the engine takes a descriptor from a full ring
-     - the submit is dropped, because the ring is still full when the write is handled
+   * - a submit whose handshake is one cycle before the cycle in which the engine takes a descriptor from a full ring
+     - the submit is dropped, because the ring is still full when the write is handled, and a submit with its handshake in the take cycle or later is accepted
    * - ``CPL_POP`` acting in the cycle a completion is posted, two cycles after its handshake
      - both take effect, and the count is unchanged when the queue was not empty
    * - ``CPL_POP`` on an empty queue

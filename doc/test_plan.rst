@@ -353,7 +353,7 @@ with the first.
      - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set. A write of ``ABORT`` with ``ENABLE`` clear then ends a running job with ``ABORTED`` and holds the job behind it until ``ENABLE`` is set again.
      - engine control
    * - ``enable_meet_take``, ``paged_enable_meet_take``
-     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the take as the last offset that the full ring drops. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, and four more times in its cycle. A clear before the take leaves the next descriptor in the ring, and one in its cycle or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
+     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the last offset that the full ring drops, which is one cycle before the take. ``ENABLE`` is then cleared from 4 cycles before that offset to 3 after, and four more times at it. A clear two or more cycles before the take leaves the next descriptor in the ring, and one a cycle before the take or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
      - engine control
    * - ``enable_clear_take``, ``paged_enable_clear_take``
      - fixed 40-cycle fabric. A zero-length job is held on its write responses while a 256-tuple job and a zero-length job wait in the ring, and the responses are released one per cycle. A run without a write gives the post (from ``irq_o``) and the first read of the job at the take. ``ABORT`` with ``ENABLE`` kept set is then handed over from two cycles before the post until it has ended that job three times. The first offset that gives ``ABORTED`` is the cycle after the take, and two more aborts in the cycle of the take and two in the cycle after it must repeat the outcome. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, four more times one cycle before it and twice two cycles before it. A clear up to two cycles before the take must leave ``RING_COUNT`` at 2, ``STATUS`` busy clear and no memory request, with ``PAGE_COUNT`` unchanged in the paged build, and a later clear must let the engine take the job, which makes its first read and, while its responses are held, leaves ``RING_COUNT`` at 1 and ``STATUS`` busy set. No further descriptor may be taken for 500 cycles, and once ``ENABLE`` is set again every job must complete in order and match the model. The post must fall where the reference put it in every trial.
@@ -432,7 +432,7 @@ trial, so a trial that misses its planned cycle fails.
      - a clear of ``EVENTS`` bit 0 at every offset around a completion that asks for an interrupt. The last offset that leaves the bit set meets the completion, and four more clears there must leave the bit and ``irq_o`` set.
      - ``SetMeetsClear_C``
    * - ``meet_submit_take``
-     - submits into a full ring at every offset around the take of the next descriptor. A submit up to the take is dropped with ``EVENTS`` bit 2 set and ``RING_COUNT`` at 63, and a later one is accepted. Four more submits at the take must be dropped. With three descriptors waiting, submits from 24 cycles before the take to 4 after, and four more at the take, must all be accepted. Every job completes in order, and no dropped descriptor runs.
+     - submits into a full ring at every offset around the take of the next descriptor. The submits up to one offset are dropped with ``EVENTS`` bit 2 set and ``RING_COUNT`` at 63, and every later one is accepted. Four more submits at the last dropped offset must be dropped. The test does not locate the take itself, which the interface places one cycle after that offset, and ``enable_clear_take`` finds it from the ``ABORT`` rows. With three descriptors waiting, submits from 24 cycles before the take to 4 after, and four more at the take, must all be accepted. Every job completes in order, and no dropped descriptor runs.
      - ``DropWhileRead_C``, ``ReadHeldOff_C``
    * - ``meet_merge``
      - 8- and 16-byte tuples in 256 to 1,024 partitions of zero to three tuples each, so the drain writes lines that several partitions share. The test counts full 64-byte bursts with tuples of two or more partitions and bursts with three or more, and fails when eight jobs give none of either.
