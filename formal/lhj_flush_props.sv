@@ -298,7 +298,9 @@ module lhj_flush_props
       FlushWLast_A : assert (!m_axi_wvalid_o || m_axi_wlast_o == (w_second_q || !head_two));
       FlushWNoWait_A : assert (w_wait_q != WAIT_W'(WAIT_MAX));
       FlushWatchAhead_A : assert (!watch_q || ahead_q < owed_q);
+`ifndef LHJ_FLUSH_CONTROL_ONLY
       FlushWData_A : assert (!watch_due || beat_match);
+`endif
     end
   end
 `endif
