@@ -229,4 +229,21 @@ package lhj_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Bank of a partition, all its bit groups folded together
+  // The row is the partition above the bank bits, so the bank and row still name one partition
+  // and eight consecutive partitions still fill eight banks. Skewed hash keys whose hot
+  // partitions agree in their low bits no longer meet in one bank.
+  localparam int unsigned BANK_GROUPS = (PART_W + BANK_W - 1) / BANK_W;
+
+  function automatic logic [BANK_W-1:0] part_bank(logic [PART_W-1:0] part);
+    logic [BANK_GROUPS*BANK_W-1:0] padded;
+    logic [BANK_W-1:0] bank;
+    padded = (BANK_GROUPS * BANK_W)'(part);
+    bank   = '0;
+    for (int unsigned group = 0; group < BANK_GROUPS; group++) begin
+      bank = bank ^ padded[group*BANK_W+:BANK_W];
+    end
+    return bank;
+  endfunction
+
 endpackage

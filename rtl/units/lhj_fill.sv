@@ -62,6 +62,7 @@ module lhj_fill
   logic clear_done_q;
   logic init_valid_q;
   slot_init_t init_q;
+  logic [BANK_W-1:0] init_bank_q;
   logic [BANKS-1:0] state_write;
   logic [ROW_W-1:0] state_write_index;
   fill_state_t state_write_data;
@@ -158,9 +159,13 @@ module lhj_fill
     if (!rst_ni) begin
       init_valid_q <= 1'b0;
       init_q <= '0;
+      init_bank_q <= '0;
     end else begin
       init_valid_q <= slot_init_valid_i && !drop && (phase_i == PHASE_PREFIX);
-      if (slot_init_valid_i) init_q <= slot_init_i;
+      if (slot_init_valid_i) begin
+        init_q <= slot_init_i;
+        init_bank_q <= part_bank(slot_init_i.part);
+      end
     end
   end
 
@@ -171,7 +176,7 @@ module lhj_fill
     if (clear_busy_q) begin
       state_write = '1;
     end else if (init_valid_q) begin
-      state_write[init_q.part[BANK_W-1:0]] = 1'b1;
+      state_write[init_bank_q] = 1'b1;
       state_write_index = init_q.part[BANK_W+:ROW_W];
       state_write_data.next_slot = init_q.slot;
       state_write_data.line_start = init_q.slot;
@@ -249,11 +254,14 @@ module lhj_fill
   end
 
   // Order the held and non-empty bits by partition
+  // The bank of partition 8 * row + low is low XOR the fold of the row, a constant for each bit,
+  // so the reordering is wiring only.
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        held_by_part[row][bank] = bank_held[bank][row];
-        nonempty_by_part[row][bank] = bank_nonempty[bank][row];
+      for (int unsigned low = 0; low < BANKS; low++) begin
+        automatic logic [BANK_W-1:0] bank = part_bank(PART_W'(row * BANKS + low));
+        held_by_part[row][low] = bank_held[bank][row];
+        nonempty_by_part[row][low] = bank_nonempty[bank][row];
       end
     end
   end

@@ -33,15 +33,18 @@ module lhj_fill_dispatch
   localparam int unsigned SUM_W = QUEUE_COUNT_W + 3;
 
   typedef logic [BANKS-1:0][LANE_COUNT_W-1:0] bank_lanes_t;
+  typedef logic [LANES-1:0][BANK_W-1:0] lane_banks_t;
 
   logic accept;
   logic ready_q;
+  lane_banks_t in_bank;
   bank_lanes_t accept_lanes;
 
   // Input stage
   logic s1_valid_q;
   logic [LANES-1:0] s1_lane_valid_q;
   logic [LANES-1:0][PART_W-1:0] s1_part_q;
+  lane_banks_t s1_bank_q;
   logic [LANES-1:0][LANE_W-1:0] s1_data_q;
   logic s1_last_q;
   bank_lanes_t s1_lanes_q;
@@ -50,6 +53,7 @@ module lhj_fill_dispatch
   logic s2_valid_q;
   logic [LANES-1:0] s2_lane_valid_q;
   logic [LANES-1:0][PART_W-1:0] s2_part_q;
+  lane_banks_t s2_bank_q;
   logic [LANES-1:0][LANE_W-1:0] s2_data_q;
   logic [LANES-1:0][LANES-1:0] s2_same_q;
   logic s2_last_q;
@@ -71,19 +75,23 @@ module lhj_fill_dispatch
   assign accept = part_valid_i && part_ready_o && !drop_i;
 
   // Count the lanes of a beat per bank
-  function automatic bank_lanes_t lanes_per_bank(logic [LANES-1:0] valid,
-                                                 logic [LANES-1:0][PART_W-1:0] part);
+  function automatic bank_lanes_t lanes_per_bank(logic [LANES-1:0] valid, lane_banks_t bank);
     bank_lanes_t lanes;
     lanes = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (valid[lane]) begin
-        lanes[part[lane][BANK_W-1:0]] = lanes[part[lane][BANK_W-1:0]] + 1'b1;
-      end
+      if (valid[lane]) lanes[bank[lane]] = lanes[bank[lane]] + 1'b1;
     end
     return lanes;
   endfunction
 
-  assign accept_lanes = accept ? lanes_per_bank(part_i.lane_valid, part_i.part) : '0;
+  // Fold each lane's partition into its bank once, on entry
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      in_bank[lane] = part_bank(part_i.part[lane]);
+    end
+  end
+
+  assign accept_lanes = accept ? lanes_per_bank(part_i.lane_valid, in_bank) : '0;
 
   // Reserve room for every entry in flight and one more beat
   // Ready is registered, so it must cover the three stages and the beat accepted now.
@@ -128,7 +136,7 @@ module lhj_fill_dispatch
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (leader[lane]) begin
-        entries[s1_part_q[lane][BANK_W-1:0]] = entries[s1_part_q[lane][BANK_W-1:0]] + 1'b1;
+        entries[s1_bank_q[lane]] = entries[s1_bank_q[lane]] + 1'b1;
       end
     end
   end
@@ -155,7 +163,7 @@ module lhj_fill_dispatch
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         s3_valid_d[bank][lane] = s2_valid_q && s2_leader_q[lane]
-            && (s2_part_q[lane][BANK_W-1:0] == BANK_W'(bank));
+            && (s2_bank_q[lane] == BANK_W'(bank));
       end
     end
   end
@@ -191,12 +199,14 @@ module lhj_fill_dispatch
     if (accept) begin
       s1_lane_valid_q <= part_i.lane_valid;
       s1_part_q <= part_i.part;
+      s1_bank_q <= in_bank;
       s1_data_q <= part_i.data;
       s1_last_q <= part_i.last;
     end
     if (s1_valid_q) begin
       s2_lane_valid_q <= s1_lane_valid_q;
       s2_part_q <= s1_part_q;
+      s2_bank_q <= s1_bank_q;
       s2_data_q <= s1_data_q;
       s2_same_q <= same;
       s2_leader_q <= leader;
@@ -216,6 +226,7 @@ module lhj_fill_dispatch
   `LHJ_ASSERT(PartHandshake_A, part_valid_i && !part_ready_o && !drop_i |=> part_valid_i && $stable
                                (part_i))
   `LHJ_ASSERT_KNOWN(PartKnown_A, part_valid_i, part_i.lane_valid)
+  `LHJ_ASSERT(LeaderBank_A, s2_valid_q |-> s2_bank_q[0] == part_bank(s2_part_q[0]))
 
   // Check that no push finds its queue short of room
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_room_check

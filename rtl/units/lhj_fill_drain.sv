@@ -67,6 +67,8 @@ module lhj_fill_drain
   // State read, two cycles of RAM latency
   logic [STAGES-1:0] stage_valid_q;
   logic [STAGES-1:0][PART_W-1:0] stage_part_q;
+  logic [STAGES-1:0][BANK_W-1:0] stage_bank_q;
+  logic [PART_W-1:0] found_part;
   logic [STAGES-1:0] stage_head_q;
   logic [PART_W-1:0] part;
   logic head;
@@ -140,6 +142,8 @@ module lhj_fill_drain
     end
   end
 
+  assign found_part = PART_W'(word_chunk_q) << CHUNK_W | PART_W'(found_index);
+
   // Load a chunk or clear the line just issued
   always_ff @(posedge clk_i) begin
     if (load) begin
@@ -150,10 +154,12 @@ module lhj_fill_drain
       held_word_q[found_index] <= 1'b0;
       if (!found_head) nonempty_word_q[found_index] <= 1'b0;
     end
-    stage_part_q[0] <= PART_W'(word_chunk_q) << CHUNK_W | PART_W'(found_index);
+    stage_part_q[0] <= found_part;
+    stage_bank_q[0] <= part_bank(found_part);
     stage_head_q[0] <= found_head;
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       stage_part_q[stage] <= stage_part_q[stage-1];
+      stage_bank_q[stage] <= stage_bank_q[stage-1];
       stage_head_q[stage] <= stage_head_q[stage-1];
     end
   end
@@ -161,7 +167,7 @@ module lhj_fill_drain
   // Read the state of the partition
   always_comb begin
     state_read_o = '0;
-    state_read_o[stage_part_q[0][BANK_W-1:0]] = stage_valid_q[0];
+    state_read_o[stage_bank_q[0]] = stage_valid_q[0];
   end
 
   assign state_read_index_o = stage_part_q[0][BANK_W+:ROW_W];
@@ -170,7 +176,7 @@ module lhj_fill_drain
   assign part = stage_part_q[STAGES-1];
   assign head = stage_head_q[STAGES-1];
   assign part_index = part[BANK_W+:ROW_W];
-  assign state = state_rdata_i[part[BANK_W-1:0]];
+  assign state = state_rdata_i[stage_bank_q[STAGES-1]];
 
   assign base = part_index << ring_shift_i;
   assign row = head ? base : base | (state.buffer[ROW_W-1:0] & ring_mask_i);

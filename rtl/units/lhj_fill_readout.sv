@@ -53,6 +53,7 @@ module lhj_fill_readout
   // Grant, read and two cycles of RAM latency
   logic [STAGES-1:0] stage_valid_q;
   line_event_t [STAGES-1:0] stage_event_q;
+  logic [STAGES-1:0][BANK_W-1:0] stage_bank_q;
 
   logic out_in_ready;
   line_t out_line;
@@ -101,8 +102,10 @@ module lhj_fill_readout
 
   always_ff @(posedge clk_i) begin
     stage_event_q[0] <= take_bank ? event_i[pick_bank] : drain_i;
+    stage_bank_q[0]  <= take_bank ? pick_bank : part_bank(drain_i.part);
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       stage_event_q[stage] <= stage_event_q[stage-1];
+      stage_bank_q[stage]  <= stage_bank_q[stage-1];
     end
   end
 
@@ -110,8 +113,8 @@ module lhj_fill_readout
   always_comb begin
     grant_o = '0;
     read_o = '0;
-    grant_o[stage_event_q[0].part[BANK_W-1:0]] = stage_valid_q[0];
-    read_o[stage_event_q[1].part[BANK_W-1:0]] = stage_valid_q[1];
+    grant_o[stage_bank_q[0]] = stage_valid_q[0];
+    read_o[stage_bank_q[1]] = stage_valid_q[1];
   end
 
   assign read_row_o   = stage_event_q[1].row[ROW_W-1:0];
@@ -124,7 +127,7 @@ module lhj_fill_readout
     out_line.first_slot = stage_event_q[STAGES-1].first_slot;
     out_line.last_slot = stage_event_q[STAGES-1].last_slot;
     out_line.head = stage_event_q[STAGES-1].head;
-    out_line.data = rdata_i[stage_event_q[STAGES-1].part[BANK_W-1:0]];
+    out_line.data = rdata_i[stage_bank_q[STAGES-1]];
   end
 
   lhj_fifo #(
@@ -173,6 +176,7 @@ module lhj_fill_readout
   `LHJ_ASSERT(OutFits_A, stage_valid_q[STAGES-1] |-> out_in_ready)
   `LHJ_ASSERT(LineSlotOrder_A, line_valid_o |-> line_o.first_slot <= line_o.last_slot)
   `LHJ_ASSERT(HeadOnlyFromDrain_A, take_bank |-> !event_i[pick_bank].head)
+  `LHJ_ASSERT(EventInItsBank_A, take_bank |-> part_bank(event_i[pick_bank].part) == pick_bank)
   `LHJ_ASSERT(
       HeadIsWholeTail_A,
       line_valid_o && line_o.head |-> line_o.first_slot != '0 && line_o.last_slot == SLOT_W'(SLOTS - 1))
