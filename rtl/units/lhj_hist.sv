@@ -29,7 +29,7 @@ module lhj_hist
     output logic       part_ready_o,
     input  part_beat_t part_i,
 
-    // Beats with spread partitions to fill, paged build
+    // Beats to fill, paged build
     output logic       spread_valid_o,
     input  logic       spread_ready_i,
     output part_beat_t spread_o,
@@ -79,25 +79,10 @@ module lhj_hist
     output logic                     page_mismatch_o
 );
 
-  localparam int unsigned GROUPS = (PART_W + BANK_W - 1) / BANK_W;
-
   logic drop;
   logic meta_enable;
   logic clear_done_q;
   logic units_idle;
-
-  // Fold every group of partition bits into the bank bits
-  // The upper bits stay, so a partition stays below 2^bits and a second fold undoes the first.
-  function automatic logic [PART_W-1:0] spread(logic [PART_W-1:0] part);
-    logic [GROUPS*BANK_W-1:0] padded;
-    logic [BANK_W-1:0] bank;
-    padded = (GROUPS * BANK_W)'(part);
-    bank   = '0;
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      bank = bank ^ padded[group*BANK_W+:BANK_W];
-    end
-    return {part[PART_W-1:BANK_W], bank};
-  endfunction
 
   // Decode the phase
   assign drop = (phase_i == PHASE_ABORT);
@@ -312,9 +297,7 @@ module lhj_hist
     // Free-page ring, page chains and closed pages
     logic ring_take;
     logic page_idle;
-    part_beat_t spread_in;
     logic [SPREAD_COUNT_W-1:0] spread_count;
-    page_close_t page_close;
 
     // Pulse the clear a cycle after it starts, because the chains forget every page at once
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,18 +310,7 @@ module lhj_hist
       end
     end
 
-    // Spread the partitions of the pass over the fill banks
-    // Skewed hash keys can put every hot partition in one fill bank, which then limits the pass
-    // to about one tuple a cycle. Fill, flush and the chains work on the spread numbers, and the
-    // headers and the directory use the job's numbers. The queue keeps the fold off the path
-    // into the fill dispatch.
-    always_comb begin
-      spread_in = part_i;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        spread_in.part[lane] = spread(part_i.part[lane]);
-      end
-    end
-
+    // Queue the beats of the pass into fill
     lhj_fifo #(
         .data_t(part_beat_t),
         .DEPTH (SPREAD_DEPTH)
@@ -348,7 +320,7 @@ module lhj_hist
         .clear_i    (abort_i),
         .in_valid_i (part_valid_i),
         .in_ready_o (part_ready_o),
-        .in_data_i  (spread_in),
+        .in_data_i  (part_i),
         .out_valid_o(spread_valid_o),
         .out_ready_i(spread_ready_i),
         .out_data_o (spread_o),
@@ -386,7 +358,7 @@ module lhj_hist
         .addr_rsp_o       (addr_rsp_o),
         .state_req_valid_i(state_req_valid_i),
         .state_req_ready_o(state_req_ready_o),
-        .state_req_part_i (spread(state_req_part_i)),
+        .state_req_part_i (state_req_part_i),
         .state_rsp_valid_o(state_rsp_valid_o),
         .state_rsp_ready_i(state_rsp_ready_i),
         .state_rsp_o      (state_rsp_o),
@@ -395,16 +367,10 @@ module lhj_hist
         .take_o           (ring_take),
         .close_valid_o    (close_valid_o),
         .close_ready_i    (close_ready_i),
-        .close_o          (page_close),
+        .close_o          (close_o),
         .mismatch_o       (page_mismatch_o),
         .idle_o           (page_idle)
     );
-
-    // Give the headers the job's partition
-    always_comb begin
-      close_o = page_close;
-      close_o.part = spread(page_close.part);
-    end
 
     // Tie off the counting pass, the prefix and the end offsets
     assign count_done_o = 1'b0;
@@ -422,10 +388,6 @@ module lhj_hist
     assign units_idle = page_idle && (spread_count == '0);
 
     `LHJ_ASSERT(OnlyInScatter_A, part_valid_i |-> phase_i inside {PHASE_SCATTER, PHASE_ABORT})
-    `LHJ_ASSERT(SpreadUndone_A, part_valid_i |-> spread(spread(part_i.part[0])) == part_i.part[0])
-    `LHJ_ASSERT(SpreadInRange_A,
-                part_valid_i && (part_i.part[0] >> cfg_i.part_bits) == '0
-                |-> (spread_in.part[0] >> cfg_i.part_bits) == '0)
     `LHJ_ASSERT(NoOffsetRequest_A, !meta_req_valid_i)
   end
 
