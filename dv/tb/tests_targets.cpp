@@ -95,6 +95,48 @@ void test_uc2_zipf(Harness& h) {
   if (rate < kUc2Rate) h.fail(format("scatter rate %.3f tuples per cycle is below %.1f", rate, kUc2Rate));
 }
 
+// Hash-mode Zipf 1.0 with constants whose hot partitions share their three low bits
+// The counting pass has no rate target of its own, so its rate is only reported.
+void test_uc2_zipf_bank(Harness& h) {
+  fixed_fabric(h);
+  for (const uint64_t hash_const : {0x715584689c7fb499ull, 0xfdd649f24780a6b1ull}) {
+    lhj::Job j = place_job(h, 64 * 1024, LHJ_TUPLE_8, 10, 20);
+    j.hash_mode = true;
+    j.hash_const = hash_const;
+    lhj::StimSpec spec;
+    spec.dist = lhj::KeyDist::Zipf;
+    spec.zipf_s = 1.0;
+    spec.zipf_n = 1024;
+    lhj::fill_input(h.memory, j, h.rng.next(), spec);
+    JobCase c = prepare(h, j, format("zipf 1.0 into 1024, constant 0x%016llx", (unsigned long long)hash_const));
+    std::vector<uint64_t> low_bits(8, 0);
+    for (size_t part = 0; part < c.expected.counts.size(); ++part) low_bits[part % 8] += c.expected.counts[part];
+    progress(format("largest share of one low-bits group: %.1f%%",
+                    100.0 * double(*std::max_element(low_bits.begin(), low_bits.end())) / double(j.length)));
+    run_one(h, c, long_job());
+
+    // Time the counting pass from its first AR to its last R beat
+    const uint64_t beats = input_beats(c.job);
+    uint64_t requested = 0, count_end = 0;
+    for (const ReadRecord& r : h.hbm.reads()) {
+      if (requested >= beats) break;
+      requested += r.len + 1;
+      count_end = std::max(count_end, r.done_cycle);
+    }
+    const uint64_t count_start = h.hbm.reads().front().cycle;
+    if (count_end <= count_start) throw TestFailure("counting window not found in the transaction log");
+    progress(format("counting pass rate: %.3f tuples per cycle (%u tuples in %llu cycles)",
+                    double(j.length) / double(count_end - count_start), j.length,
+                    (unsigned long long)(count_end - count_start)));
+
+    uint64_t window = 0;
+    const double rate = scatter_rate(h, c, &window);
+    progress(format("uc2 bank scatter rate: %.3f tuples per cycle (%u tuples in %llu cycles), target %.1f", rate,
+                    j.length, (unsigned long long)window, kUc2Rate));
+    if (rate < kUc2Rate) h.fail(format("scatter rate %.3f tuples per cycle is below %.1f", rate, kUc2Rate));
+  }
+}
+
 void test_uc2_single(Harness& h) {
   h.hbm.config = HbmConfig{};
   for (unsigned bits : {1u, 10u, 12u}) {
@@ -294,6 +336,8 @@ void test_credit_overhead(Harness& h) {
 
 const RegisterTests registration{
     {"uc2_zipf", "Zipf 1.0 ranks into 1024 partitions, scatter rate of 2.0 or better", test_uc2_zipf},
+    {"uc2_zipf_bank", "hash-mode Zipf 1.0 into 1024 partitions with constants that load one low-bits group",
+     test_uc2_zipf_bank},
     {"uc2_single", "every key in one partition at 2, 1024 and 4096 partitions", test_uc2_single},
     {"uc3", "97% of written bytes in full aligned bursts at 1024 partitions", test_uc3},
     {"uc5_repartition", "one output partition partitioned again at shift 12 with 6 bits", test_uc5_repartition},
