@@ -119,6 +119,9 @@ module lhj_hist
     logic                              cursor_idle;
 
     // Banks
+    logic [  BANK_W-1:0]               cursor_bank;
+    logic [  BANK_W-1:0]               prefix_read_bank;
+    logic [  BANK_W-1:0]               prefix_write_bank;
     logic [   BANKS-1:0]               cursor_hit;
     logic [   BANKS-1:0]               bank_busy;
     logic [   BANKS-1:0]               bank_rmw_valid;
@@ -230,13 +233,17 @@ module lhj_hist
     );
 
     // Steer each user to its bank
+    assign cursor_bank = part_bank(cursor_part);
+    assign prefix_read_bank = part_bank(prefix_read_part);
+    assign prefix_write_bank = part_bank(prefix_write_part);
+
     for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
       logic prefix_read_hit;
       logic prefix_write_hit;
 
-      assign cursor_hit[bank] = cursor_valid && (cursor_part[BANK_W-1:0] == BANK_W'(bank));
-      assign prefix_read_hit = prefix_read && (prefix_read_part[BANK_W-1:0] == BANK_W'(bank));
-      assign prefix_write_hit = prefix_write && (prefix_write_part[BANK_W-1:0] == BANK_W'(bank));
+      assign cursor_hit[bank] = cursor_valid && (cursor_bank == BANK_W'(bank));
+      assign prefix_read_hit = prefix_read && (prefix_read_bank == BANK_W'(bank));
+      assign prefix_write_hit = prefix_write && (prefix_write_bank == BANK_W'(bank));
       assign bank_rmw_valid[bank] = increment_valid[bank] || cursor_hit[bank];
 
       lhj_hist_bank #(

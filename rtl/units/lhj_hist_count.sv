@@ -43,6 +43,7 @@ module lhj_hist_count
   logic                               beat_valid_q;
   logic       [LANES-1:0]             beat_count_q;
   logic       [LANES-1:0][PART_W-1:0] beat_part_q;
+  logic       [LANES-1:0][BANK_W-1:0] beat_bank_q;
   logic                               beat_last_q;
   logic                               last_q;
   logic                               done_q;
@@ -80,7 +81,10 @@ module lhj_hist_count
     if (accept) begin
       beat_count_q <= part_i.tuple_start & part_i.lane_valid;
       beat_part_q  <= part_i.part;
-      beat_last_q  <= part_i.last;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        beat_bank_q[lane] <= part_bank(part_i.part[lane]);
+      end
+      beat_last_q <= part_i.last;
     end
   end
 
@@ -106,7 +110,7 @@ module lhj_hist_count
 
     always_comb begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        to_bank[lane] = push && leader[lane] && (beat_part_q[lane][BANK_W-1:0] == BANK_W'(bank));
+        to_bank[lane] = push && leader[lane] && (beat_bank_q[lane] == BANK_W'(bank));
       end
     end
 
@@ -164,5 +168,6 @@ module lhj_hist_count
   end
 
   `LHJ_ASSERT_KNOWN(BeatKnown_A, beat_valid_q, {beat_count_q, beat_part_q, beat_last_q})
+  `LHJ_ASSERT(BeatBank_A, beat_valid_q |-> beat_bank_q[0] == part_bank(beat_part_q[0]))
 
 endmodule

@@ -135,7 +135,7 @@ module lhj_hist_cursor
   // Take the cursor from its bank
   always_ff @(posedge clk_i) begin
     s1_meta_q <= meta_accept;
-    s1_bank_q <= rmw_part_o[BANK_W-1:0];
+    s1_bank_q <= part_bank(rmw_part_o);
     s2_meta_q <= s1_meta_q;
     s2_bank_q <= s1_bank_q;
     s3_meta_q <= s2_meta_q;

@@ -133,7 +133,7 @@ module lhj_hist_prefix
     s1_part_q <= next_part_q;
     s2_part_q <= s1_part_q;
     s3_part_q <= s2_part_q;
-    count_q   <= (s2_valid_q && !clear_i) ? count_i[s2_part_q[BANK_W-1:0]] : '0;
+    count_q   <= (s2_valid_q && !clear_i) ? count_i[part_bank(s2_part_q)] : '0;
   end
 
   // Accumulate the start offset
