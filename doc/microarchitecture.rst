@@ -188,8 +188,9 @@ and mask are held in registers that follow the job configuration one cycle
 late, which is safe because a pass starts several cycles after the
 configuration is loaded.
 
-``lhj_hist`` keeps 2^PARTITION_BITS_MAX 32-bit counters in eight 1R1W banks
-(partition p in bank ``p % 8``, row ``p / 8``). It counts tuple starts in
+``lhj_hist`` keeps 2^PARTITION_BITS_MAX 32-bit counters in eight 1R1W banks,
+with partition p in row ``p / 8`` of the same bank as its fill buffers (see the
+fill paragraph below). It counts tuple starts in
 ``PHASE_HIST``, builds the exclusive prefix sum in place in ``PHASE_PREFIX``,
 one partition per cycle, and serves line addresses and end offsets from the same
 table afterwards. The counters, the prefix and the cursors are built only in the
@@ -198,22 +199,30 @@ contiguous build.
 In the paged build ``lhj_hist`` holds the free-page ring and the page state of
 every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The
 tuple counts of the directory are kept in the page state. The partitioned beats
-of the scatter pass reach fill through a two-entry queue in ``lhj_hist``, which
-renumbers partition p as ``{p[11:3], p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]}``. Fill,
-flush and the page state work on the new numbers. The same fold turns a closed
-page and a directory read back into the job's partition, because applying it
-twice gives p again. Page headers and the directory are written by
-``lhj_meta_page``, which takes the place of ``lhj_meta``.
+of the scatter pass reach fill through a two-entry queue in ``lhj_hist``. Every
+unit of both builds works on the job's partition numbers. Page headers and the
+directory are written by ``lhj_meta_page``, which takes the place of
+``lhj_meta``.
 
 ``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
-of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank ``p % 8`` and owns
-``rows >> max(0, bits - 3)`` consecutive rows, which it uses as a ring. Each bank
+of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank
+``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]`` and owns the
+``rows >> max(0, bits - 3)`` consecutive rows that start at its row ``p / 8``,
+which it uses as a ring. Each bank and row still name exactly one partition,
+and the eight partitions of one row fill the eight banks. Each bank
 is eight 64-bit one-port columns with a row address each. Lanes go into the queue
 of their bank. A bank reads the fill state of its head entry, writes the slots,
 writes the state back and, when a line completes, marks the buffer pending and
 queues a line-ready event. A buffer stays pending until its data has been read
 out for flush. An entry never writes a pending buffer. The eight line queues are
 read round-robin, and a line read wins the bank over a fill write.
+
+The bank is folded once where a partition enters a unit and travels beside it
+from there: in the first dispatch stage, in the held beat of the counter intake,
+beside the drain walk's state reads and with each event in the read-out. The
+held and non-empty bits of the banks are put in partition order for the drain
+walk by a fixed permutation, because the fold of a row is a constant for each
+bit.
 
 ``lhj_flush`` copies each line into a staging buffer of eight lines, gets its
 address from hist, and issues an AW only when its data is staged. In
@@ -277,21 +286,19 @@ Skewed keys
 Each fill bank places one entry per cycle, and each line read takes a cycle
 from the entries, so the busiest bank bounds the rate of a pass. With 8-byte
 tuples a bank that receives a share s of the tuples limits the pass to about
-1 / (1.125 s) tuples per cycle.
+1 / (1.125 s) tuples per cycle. Each counter bank takes one increment per cycle
+in the counting pass, so the same share bounds that pass as well.
 
 Multiply-shift hashing sends small keys to partitions in steps of the constant's
 bits above the shift. When that step is a multiple of 8, every hot key of a Zipf
 distribution falls in one bank under ``p % 8``. The job of ``paged_zipf`` seed 1
 has such a constant (0x71bb54d8d101b5b9, a step of 272 at shift 20 and 10 bits).
-Before the fold, bank 0 received 44% of the job's tuples and was busy in 99.5% of the
+Under ``p % 8``, bank 0 received 44% of the job's tuples and was busy in 99.5% of the
 cycles of the scatter pass (26,459 entries and 3,574 line reads in 30,177
 cycles). In the same run hist accepted every line-address request in the cycle
-it arrived, and fill waited on flush in 57 cycles. The fold of the paged build
-spreads such steps over the banks. The contiguous build keeps ``p % 8``, because
-its drain order and held heads follow the partition order, so a hash-mode job
-with such a constant is still limited there. The job of ``uc2_zipf`` seed 1,
-hashed at shift 20 with the constant 0x715584689c7fb499, ran at 1.795 tuples per
-cycle in the contiguous build. That run is not in the test lists.
+it arrived, and fill waited on flush in 57 cycles. The fold spreads such steps
+over the banks in both builds, for the fill buffers and for the counters, and
+keeps the partition order that the contiguous drain and prefix walk follow.
 
 .. list-table:: ``paged_zipf`` rate in tuples per cycle
    :header-rows: 1
@@ -319,3 +326,29 @@ for 1.9% of the constants under ``p % 8`` and for 0.08% under the fold. These
 shares were computed from the hash alone, not simulated. Three constants whose
 busiest bank took 50% to 55% under ``p % 8`` were simulated, and they ran at
 1.67 to 1.77 tuples per cycle before the fold and 2.78 to 3.47 after it.
+
+The contiguous build shows the same skew in both passes. ``uc2_zipf_bank`` hashes
+65,536 Zipf 1.0 keys at shift 20 into 1,024 partitions with two constants that
+put 50% and 54% of the tuples in one group of equal low bits. The counting pass
+runs from its first AR to its last R beat, and the scatter pass as in
+``uc2_zipf``. The test stops at the first job below the target, so the scatter
+pass of the second constant under ``p % 8`` has no figure.
+
+.. list-table:: ``uc2_zipf_bank`` rates in tuples per cycle, ``make test``
+   :header-rows: 1
+
+   * - Constant
+     - Counting, ``p % 8``
+     - Counting, fold
+     - Scatter, ``p % 8``
+     - Scatter, fold
+   * - 0x715584689c7fb499
+     - 2.074
+     - 3.354
+     - 1.713
+     - 2.720
+   * - 0xfdd649f24780a6b1
+     - 1.998
+     - 3.886
+     - not measured
+     - 3.318

@@ -97,6 +97,10 @@ misses the target.
      - Paged rate with the window of ``paged_zipf``
      - the job of ``paged_zipf`` with the hash constants 0x715584689c7fb499 and 0xfdd649f24780a6b1, which put 50% and 55% of the key weight in one fill bank if the bank is ``p % 8``
      - at least 2.0 tuples per cycle for each
+   * - ``uc2_zipf_bank``
+     - Scatter rate with the window of ``uc1``. The counting pass rate, from the first AR handshake to the last R handshake of the first pass, is printed without a target.
+     - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20 with the two constants of ``paged_zipf_bank``, one job each
+     - at least 2.0 tuples per cycle for each
 
 The credit overhead is measured where writes wait for credits. The 400-cycle
 memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input
