@@ -630,6 +630,21 @@ void test_rate_8b_12(FillBench& bench, Random& random) {
   report_rate("8-byte tuples, 12 bits", run(bench, job, free_traffic()));
 }
 
+// Hot partitions that share their three low bits, which the bank fold must spread
+void test_rate_stride(FillBench& bench, Random& random) {
+  const double target = 3.4;
+  for (uint32_t stride : {8u, 64u, 512u}) {
+    Job job = new_job(12, 8, "rate, hot partitions with equal low bits");
+    uint32_t first = uint32_t(random.below(8));
+    add_runs(job, random, 32768, 1, [&] { return (first + stride * uint32_t(random.below(8))) % 4096u; });
+    JobStats stats = run(bench, job, free_traffic());
+    std::printf("stride %u:\n", stride);
+    report_rate("8-byte tuples, 8 hot partitions", stats);
+    if (stats.lanes_per_cycle() < target)
+      throw TestFailure("hot partitions with equal low bits fill below 3.4 lanes per cycle");
+  }
+}
+
 void test_rate_64b(FillBench& bench, Random& random) {
   Job job = new_job(12, 64, "rate");
   add_uniform(job, random, 8192, 1);
@@ -676,6 +691,7 @@ const std::vector<TestCase>& test_cases() {
       {"back_to_back", test_back_to_back},
       {"rate_8b_12", test_rate_8b_12},
       {"rate_64b", test_rate_64b},
+      {"rate_stride", test_rate_stride},
   };
   return cases;
 }
