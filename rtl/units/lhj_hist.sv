@@ -226,6 +226,7 @@ module lhj_hist
         .meta_rsp_offset_o(meta_rsp_offset_o),
         .rmw_valid_o      (cursor_valid),
         .rmw_part_o       (cursor_part),
+        .rmw_bank_o       (cursor_bank),
         .rmw_amount_o     (cursor_amount),
         .rmw_write_o      (cursor_write),
         .base_i           (bank_base),
@@ -233,8 +234,7 @@ module lhj_hist
     );
 
     // Steer each user to its bank
-    assign cursor_bank = part_bank(cursor_part);
-    assign prefix_read_bank = part_bank(prefix_read_part);
+    assign prefix_read_bank  = part_bank(prefix_read_part);
     assign prefix_write_bank = part_bank(prefix_write_part);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank

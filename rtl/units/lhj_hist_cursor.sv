@@ -36,6 +36,7 @@ module lhj_hist_cursor
     // Counter banks
     output logic                           rmw_valid_o,
     output logic [  PART_W-1:0]            rmw_part_o,
+    output logic [  BANK_W-1:0]            rmw_bank_o,
     output logic [AMOUNT_W-1:0]            rmw_amount_o,
     output logic                           rmw_write_o,
     input  logic [   BANKS-1:0][LEN_W-1:0] base_i,
@@ -105,6 +106,28 @@ module lhj_hist_cursor
   assign rmw_amount_o = (meta_accept || head_accept) ? '0 : AMOUNT_W'(addr_req_i.tuples);
   assign rmw_write_o = !meta_accept && !head_accept;
 
+  // Fold the bank of the partition before without its borrow chain
+  // A decrement flips every bit up to the lowest set one, so the bank of p - 1 is the bank of p
+  // with the fold of those flipped bits. The full decrement sets the row only, which is not on
+  // the path into the bank enables.
+  function automatic logic [BANK_W-1:0] bank_before(logic [PART_W-1:0] part);
+    logic [PART_W-1:0] flipped;
+    for (int unsigned bit_index = 0; bit_index < PART_W; bit_index++) begin
+      flipped[bit_index] = (part & ~({PART_W{1'b1}} << bit_index)) == '0;
+    end
+    return part_bank(part) ^ part_bank(flipped);
+  endfunction
+
+  always_comb begin
+    if (meta_accept) begin
+      rmw_bank_o = part_bank(meta_req_part_i);
+    end else if (head_accept) begin
+      rmw_bank_o = bank_before(addr_req_i.part);
+    end else begin
+      rmw_bank_o = part_bank(addr_req_i.part);
+    end
+  end
+
   // Track lookups until their responses leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,7 +158,7 @@ module lhj_hist_cursor
   // Take the cursor from its bank
   always_ff @(posedge clk_i) begin
     s1_meta_q <= meta_accept;
-    s1_bank_q <= part_bank(rmw_part_o);
+    s1_bank_q <= rmw_bank_o;
     s2_meta_q <= s1_meta_q;
     s2_bank_q <= s1_bank_q;
     s3_meta_q <= s2_meta_q;
@@ -202,6 +225,7 @@ module lhj_hist_cursor
       32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q))
   `LHJ_ASSERT(AddressNoWrap_A, s4_valid_q |-> !high_sum[HIGH_W])
   `LHJ_ASSERT(HeadHasPrevious_A, head_accept |-> addr_req_i.part != '0)
+  `LHJ_ASSERT(BankOfPart_A, accept |-> rmw_bank_o == part_bank(rmw_part_o))
   `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
   `LHJ_ASSERT_KNOWN(BaseKnown_A, s3_valid_q, s3_base_q)
 
