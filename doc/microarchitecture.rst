@@ -219,7 +219,10 @@ read round-robin, and a line read wins the bank over a fill write.
 
 The bank is folded once where a partition enters a unit and travels beside it
 from there: in the first dispatch stage, in the held beat of the counter intake,
-beside the drain walk's state reads and with each event in the read-out. The
+in the cursor lookup, beside the drain walk's state reads and with each event in
+the read-out. A held head looks up partition p - 1, and its bank is the bank of p
+with the fold of the bits that the decrement flips, so the borrow chain does not
+reach the counter bank enables. The
 held and non-empty bits of the banks are put in partition order for the drain
 walk by a fixed permutation, because the fold of a row is a constant for each
 bit.
