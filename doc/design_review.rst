@@ -14,7 +14,8 @@ that fails validation, a full completion queue, the metadata writes, a second
 ``ABORT`` and a reset were worked through and found sound. The change that made
 the fold of the partition bits the bank map of fill and of the counters in both
 builds was reviewed the same way, and its cases B1 to B5 carry the fix that the
-design now has. Its outcomes for partition bits below 3, the clear walk, the ring
+design now has. The faults of B2 to B4 were each planted in a copy of the RTL and
+failed the tests named for them. Its outcomes for partition bits below 3, the clear walk, the ring
 of a partition within its bank and a held head that reads the cursor of the
 partition before it were worked through and found sound. Test names refer to
 the top-level list (``dv/tests/tests.txt``), the paged list
@@ -134,22 +135,22 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - Contiguous build, 65,536 Zipf 1.0 keys hashed at shift 20 into 1,024 partitions with the constant 0x715584689c7fb499. The hot partitions agree in their three low bits, so under ``p % 8`` one fill bank took 50% of the tuples and the scatter pass ran at 1.713 tuples per cycle. The counting pass ran at 2.074 for the same reason in the counter banks.
      - target missed
      - Fill and the counters place partition p in bank ``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]``, row ``p / 8``, in both builds. The scatter pass of the same job runs at 2.720 and the counting pass at 3.354.
-     - top ``uc2_zipf_bank``
+     - top ``uc2_zipf_bank``, ``zipf_bank_sweep``; fill ``rate_stride``
    * - B2
      - Fold applied in dispatch alone, 16 partitions. Partition 9 lives in bank 0 and partition 8 in bank 1, both in row 1. The drain walk took the held and non-empty bits of partition p from bank ``p % 8``, so it issued the head and partial line of partition 8 as those of partition 9 and read the wrong fill state for both.
      - data corruption
      - fill orders the bits of each row by the fold of that row before the walk, and the walk reads the fill state from the bank of the partition it found. Both are fixed per bit or carried beside the partition.
-     - fill ``held_3``, ``held_8``, ``heads_12``, ``empty_parts``; top ``empty_parts``, ``slot7``
+     - fill ``held_8``, ``heads_12``, ``empty_parts`` (``held_3`` keeps every partition in row 0, where the fold changes nothing)
    * - B3
      - Fold applied in dispatch alone. A line-ready event carries its partition, and the read-out granted and read bank ``p % 8``, so the line of partition 9 at 16 partitions was copied out of bank 1 with the data of partition 8.
      - data corruption
      - The read-out carries the bank of each event beside it, the index of its line queue for a full line and the fold of the partition for a drain line. An assertion checks that a full line's partition folds to its queue.
-     - fill ``uniform_8``, ``random``; top ``smoke``, ``uc1``
+     - fill ``uniform_8``, ``random``
    * - B4
      - Fold applied to the increments alone. The prefix walk took the count of partition p from bank ``p % 8``, and the cursor looked up bank ``p % 8``, so a partition got another partition's start offset and its tuples went to another range.
      - data corruption
      - The prefix walk, the cursor and the bank select of ``lhj_hist`` take the bank from the fold, and the walk still runs in partition order.
-     - top ``smoke``, ``uc1``, ``sweep_bits``
+     - top ``smoke``
    * - B5
      - Paged build. It already renumbered partitions with the fold ahead of fill and back again for the headers. With fill folding as well, the two folds cancel in the bank bits and every bank is ``p % 8`` again, which brings back the skew of B1.
      - target missed
