@@ -120,8 +120,8 @@ tuples. ``last`` marks the final beat of the pass.
 Partitioned beats (``part_beat_t``, hash to hist or fill). The beat four cycles
 later with a partition per lane. A lane that does not start a tuple carries the
 partition of the tuple it belongs to. The top level sends the stream to hist in
-``PHASE_HIST`` and to fill otherwise. In the paged build it reaches fill through
-hist, which renumbers the partitions.
+``PHASE_HIST`` and to fill otherwise. In the paged build it reaches fill through a
+two-entry queue in hist.
 
 First slots (``slot_init_t``, hist to fill). One per partition, in partition
 order, in ``PHASE_PREFIX``. The slot is ``(start * tuple_size / 8) % 8`` where
@@ -204,6 +204,45 @@ unit of both builds works on the job's partition numbers. Page headers and the
 directory are written by ``lhj_meta_page``, which takes the place of
 ``lhj_meta``.
 
+The page state is split by how often a field changes, so that the fields written
+once a page sit in a one-port array:
+
+.. list-table:: Page state arrays, one row per partition
+   :header-rows: 1
+
+   * - Array
+     - Fields and widths
+     - Written
+     - Macros at 4,096 partitions
+   * - lines, 1R1W
+     - current page (36), next line of the page (11), tuples in the page (13)
+     - every line
+     - 32 ``fakeregfile_128x64``
+   * - chains, one port
+     - first page (36), pages in the chain (28)
+     - once a page
+     - 16 ``fakeram_256x64``
+
+A line address request reads its lines row and is served from a window of four
+requests, which forwards an update to a younger request of the same partition.
+Every page take goes into a four-entry queue in front of the chains array. A first
+page is written at once. A later page reads the count, and the count plus one is
+written back two cycles later, ahead of the next take, so the array takes a later
+page every second cycle, the rate at which meta writes headers. A partition takes
+its pages at least a page of lines apart, so a count read never meets a count of
+its own partition in flight. A line that needs a page waits while the queue is
+full.
+
+The directory's tuple count is not stored. Every page of a chain except the last
+is full, so meta receives
+``(pages - 1) * (page_lines - 1) * (64 / tuple_size) + page_tuples``, where
+``page_lines`` is the page size in 64-byte lines. The product of the first two
+factors is formed as a shift and a subtract from the registered read data, and
+the rest as a shift and an add in the next cycle. A directory read waits until the take queue is empty and no count is in
+flight, and then reads both arrays. Neither array is cleared between jobs. A
+flip-flop per partition, cleared in the clear cycle, marks the partitions that
+have taken a page in this job, and a row without it is stale.
+
 ``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
 of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank
 ``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]`` and owns the
@@ -240,8 +279,26 @@ cycle its B response is accepted.
 
 ``lhj_meta`` reads the end offsets in partition order and writes the counts
 array and then the end offsets array, 16 entries per 64-byte line, with strobes
-for the entries of a line that an array does not fill. It pulses ``done_o``
-when its writes are accepted and flush reports that no write is outstanding.
+for the entries of a line that an array does not fill. Each response is
+registered before its count is subtracted, and a complete pair of a counts line
+and an end offsets line moves in one cycle into send registers, from which
+flush takes the counts line and then the end offsets line. The next pair is
+assembled meanwhile, so the walk takes an end offset in every cycle that hist
+offers one. Only the last response of a pair waits, while the send registers
+still hold the pair before it. It pulses ``done_o`` when its writes are accepted
+and flush reports that no write is outstanding.
+
+``lhj_meta_page`` queues each page that hist closes in a FIFO of 16 entries and
+writes its header through flush. Because flush takes lines ahead of page
+writes, ``hold_lines_o`` keeps the lines of fill out of flush from the cycle
+after a header waits until the queue and the write register are empty. A line
+that flush was offered and did not take keeps its place, so the hold starts
+only once that line has entered. Hist closes at most one page for each line that
+flush has taken, flush stages at most eight entries, and the hold keeps further
+lines out while a header waits. The queue therefore never holds more than 8
+entries, and hist never waits on it. The ``meta_page_close_bound`` proof
+shows the bound, and a full staging ring of lines waiting for pages, with the
+write channel stalled, reaches it.
 
 ``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
 the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.
@@ -254,7 +311,11 @@ A write of ``CONTROL.ABORT`` is decoded in the cycle of its last AW or W
 handshake, a cycle ahead of the other register writes, and registered as a
 one-cycle request. The request counts only when a job was running in the
 handshake cycle and was not posting, which the sequencer knows from a flop that
-follows the phase. Both come from flops, so the path into ``abort_o`` is a few
+follows the phase. That flop (``abortable_q``) differs from ``busy_q`` only in
+the first cycle of ``PHASE_FETCH``, the cycle after a take, in which ``busy_q``
+is already set but an ``ABORT`` with its handshake in the take cycle must have
+no effect. The ``ctrl_seq`` proofs prove this relation as
+``CtrlAbortableBusy_A``. Both come from flops, so the path into ``abort_o`` is a few
 gates long and no path leads from the AXI4-Lite ports into the phase logic. The
 units see the abort in the cycle after the handshake. What the request does
 depends on the phase it meets:

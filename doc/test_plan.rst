@@ -33,9 +33,17 @@ Checks on every job
 The protocol checker applies the rules of the Checks section of the testbench
 README in every cycle of every test. The rules that matter most here are that
 AR, AW and W hold until READY, that IDs are never reused while outstanding,
-that no ready or valid output is high in reset or in the three cycles from its
-release, and that no ARVALID or AWVALID is newly asserted after an error
-response.
+and that no ARVALID or AWVALID is newly asserted after an error response.
+
+The block leaves reset at the second rising clock edge after ``rst_ni`` rises,
+and its registered outputs first change at the third, so the cycle in which
+``rst_ni`` rises and the next two are quiet. The checker fails a test when a
+ready or valid output, or ``irq_o``, is high in any reset cycle or in those
+three cycles. The first cycle of a reset is checked too, because the reset is
+asynchronous, except in the first cycle of a run. From a random initial state
+the synchronized reset can start low, and the simulator then resets the flops
+behind it only at the first clock edge. From the fourth cycle every output may
+be active, and RREADY and BREADY must be high.
 
 After every job, the testbench checks the following:
 
@@ -101,6 +109,44 @@ misses the target.
      - Scatter rate with the window of ``uc1``. The counting pass rate, from the first AR handshake to the last R handshake of the first pass, is printed without a target.
      - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20 with the two constants of ``paged_zipf_bank``, one job each
      - at least 2.0 tuples per cycle for each
+   * - ``offsets_4096``
+     - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset five cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
+     - 262,144 uniform tuples, 4,096 partitions (512 lines)
+     - an end offset taken in every cycle that hist offers one
+   * - ``zipf_bank_sweep``
+     - Scatter rate in the steady window defined below, printed beside the rate with the window of ``uc1``, which has no target here
+     - 64 jobs of 8,192 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions. There are 16 odd constants drawn from the seed, each run at shifts 0, 20, 28 (bits 28 to 37, across bit 32) and 52.
+     - at least 2.0 tuples per cycle for each job
+   * - ``paged_zipf_bank_sweep``
+     - Paged rate in the steady window over the single pass, printed beside the rate with the window of ``paged_zipf``, which has no target here
+     - the jobs of ``zipf_bank_sweep`` with 16,384 tuples each, on 16 KB pages, with the ring filled before the submit and kept filled
+     - at least 2.0 tuples per cycle for each job
+
+The steady window covers the middle three quarters of one read pass (the
+scatter pass, or the single pass of the paged build). Let B be the number of
+input beats. The window opens at the AR handshake of the burst that starts at
+or after beat B/8 of the pass, and closes at the AR handshake of the burst that
+starts at or after beat 7B/8. The rate is the number of tuples in the bursts
+requested in between, divided by the cycles between the two handshakes. Reads
+are never stalled, so the block requests input only as fast as it takes tuples
+in, and what it holds ahead of that is about the same at both ends of the
+window. The window leaves out the first read latency and the drain of the
+partial lines at the end of the job. At 1,024 partitions those cost about 2,000
+cycles whatever the job length, which is why the windows of ``uc2_zipf`` and
+``paged_zipf`` need long jobs. The sweep jobs are kept short so that each
+build's sweep takes about three minutes of processor time. A paged job takes a page
+for nearly every partition, up to 1,024, and the testbench can push only one
+page every four to eight cycles through the registers, so the paged jobs are
+twice as long to keep the ring filled. A paged job fails as a setup error when
+a poll of ``PAGE_COUNT`` in the window finds the ring empty.
+
+Each list entry runs the 16 constants at one shift (``+shift+N``), and the
+test prints every job's figure, the lowest and the jobs below the target.
+``+constant+C`` runs one constant and ``+tuples+N`` sets the job length. For
+example, this runs one job at the length of ``uc2_zipf``, where the steady
+window and the window of ``uc1`` can be compared::
+
+  build/sim/lhj_tb --test zipf_bank_sweep --seed 1 +shift+28 +constant+0x6775dc7701564f61 +tuples+262144
 
 The credit overhead is measured where writes wait for credits. The 400-cycle
 memory lets 64 credits carry one write in about 6.3 cycles, fewer than the input
@@ -140,6 +186,12 @@ figure.
    * - ``uc2_zipf``
      - scatter rate with Zipf 1.0 keys at 1,024 partitions
      - use case 2, R8
+   * - ``zipf_bank_sweep``, ``paged_zipf_bank_sweep``
+     - Zipf 1.0 at 1,024 partitions over 16 hash constants and 4 shifts on each build
+     - use case 2, use case 4
+   * - ``uc2_zipf_bank``
+     - scatter and counting pass rates of hash-mode Zipf 1.0 jobs whose hot partitions share their three low bits
+     - use case 2, review case B1
    * - ``uc2_single``
      - 30,000 tuples with every key in one partition, at 2, 1,024 and 4,096 partitions, for the last partition and a random one
      - use case 2
@@ -193,7 +245,10 @@ partition bits, with half of the partitions empty, and checks it byte for byte.
 Reset tests check that every ready, valid and ``irq_o`` output is low in every
 cycle of the reset, including the first, because the reset is asynchronous.
 After the release, an AXI4-Lite write and a read are presented together in the
-first cycle and must complete once the block leaves reset.
+first cycle and must complete once the block leaves reset. The memory ports
+take no request from outside, so their first access after a reset is a
+response accepted with RREADY or BREADY, which must be high in the first cycle
+out of reset, and the first request of a job submitted at once.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +266,9 @@ first cycle and must complete once the block leaves reset.
    * - ``reset_mid_job``
      - reset at a random point of a job and a register write in the first cycle after the release
      - use case 6, resets
+   * - ``reset_window``
+     - First a check of the checker alone. It is fed a reset and its release with one ready or valid output or ``irq_o`` high, and must fail on it in the first and last reset cycle and in the three cycles from the rise of ``rst_ni`` and pass it in the fourth. It must fail on RREADY low in the fourth cycle. Then four resets of the block, each followed by a write and a read of one staging word presented together 0, 1, 2, 3 and 4 cycles after the rise, of which the first handshake must come in the fourth cycle from the rise or in the cycle presented if later, and which must complete with the reset value or the new value read, and a fifth reset followed at once by a job (a zero-length job in the paged build, which writes its directory only). The cycle of each handshake, of the first AR and AW and of the rise of RREADY and BREADY is printed, and RREADY and BREADY must rise in the fourth cycle from the rise. Run on both builds.
+     - resets
    * - ``cpl_full``
      - 128 small jobs without a pop. Jobs 64 and 65 wait while the completion queue is full, with ``STATUS`` busy clear and none of their input read. The ring then fills, one more submit is dropped and sets ``EVENTS`` bit 2, job 64 runs only after a pop, and all 128 records come in order.
      - ring wrap with completions unread
@@ -272,7 +330,7 @@ with the first.
      - a reference job gives the first ARVALID after the ``SUBMIT`` handshake. ``ABORT`` is then handed over at every offset from the ``SUBMIT`` handshake to two cycles past that read, one job per offset. An abort before the take leaves the job ``OK``, and every later one gives ``ABORTED``, so the outcome may change once. An abort two or more cycles before the reference's first read must give ``ABORTED`` without any memory request, and at least one offset must do so. A job aborted without memory requests takes no page.
      - engine control
    * - ``abort_invalid``, ``paged_abort_invalid``
-     - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, with ``ABORT`` at offsets 0 to 12 from the ``SUBMIT`` handshake. Every one must complete with its validation code and make no memory request.
+     - descriptors failing with ``BAD_BITS``, ``BAD_META_ADDR`` and ``BAD_RANGE``, each held in the ring with ``ENABLE`` clear and a zero-length job of 16 partitions behind it. A run without ``ABORT`` gives the post of the invalid job (from ``irq_o``) and the first write of the job behind it, both counted from the handshake of the ``ENABLE`` write that starts them. ``ABORT`` is then written at every offset from that handshake to 8 cycles past the post, and at 2 cycles before to 2 after the first write, one pair of jobs per offset. The invalid job must complete with its validation code and make no memory request. The job behind it must complete ``OK`` when the abort came in or before the post, and ``ABORTED`` when it came at or after its first write, and its outcome may change once along the sweep. An aborted second job must newly assert no request from the second cycle after the handshake, and have no read or write open at its completion. Because only a live abort ends the second job, an ``ABORT`` that the block ignores fails the test.
      - engine control
    * - ``abort_idle``, ``paged_abort_idle``
      - ``ABORT`` with no job, and again right after a completion, leaves ``STATUS``, ``CPL_COUNT`` and ``EVENTS`` at zero and makes no request, and a clean job follows. With ``ENABLE`` clear, ``ABORT`` leaves two waiting descriptors in the ring, and they complete ``OK`` in order once ``ENABLE`` is set.
@@ -281,11 +339,20 @@ with the first.
      - a timed SLVERR on an R beat in the first quarter of the input, then a timed DECERR on a B response once 50 output writes are issued (the write responses are held for 40 cycles and the error goes out on the first one released). For each, ``ABORT`` is planned 3 cycles before the error to 3 after, with four more trials in its cycle. The offset is measured on the ports in every trial. ``ABORT`` before the error gives ``ABORTED``, and in its cycle or later the error code. At least two trials of each kind must meet the error in one cycle.
      - engine control
    * - ``abort_after_error``, ``paged_abort_after_error``
-     - a timed SLVERR on an R beat of the scatter pass (the pass in the paged build), then ``ABORT`` 1, 2, 4, 16 and 64 cycles later, one job each, and a timed DECERR on a B response, placed as in ``abort_meet_error``, with ``ABORT`` 1, 4 and 64 cycles later. Every job must complete with the error code.
+     - a 4,000-tuple job with a timed SLVERR on an R beat of the scatter pass (the pass in the paged build) and a zero-length job of 16 partitions behind it. ``ABORT`` comes 1, 2, 16 and 64 cycles after the error, at -3 to +3 cycles from the post that the previous trial gives, and one cycle after the first write of the job behind. A timed DECERR on a B response, placed as in ``abort_meet_error``, is followed by ``ABORT`` 1 and 64 cycles later, at -2, 0 and +2 from the expected post, and after the next job's first write. The job with the error must complete with its code within the bound, measured from the error. The job behind it must complete ``OK`` when the abort came in or before the post of the first, and ``ABORTED`` when the abort followed its first write. The offsets from the post are measured on ``irq_o``, and along them the outcome of the second job may change once. An ``ABORT`` that the block ignores leaves the second job ``OK`` after its first write, which fails the test.
      - engine control
    * - ``abort_meet_post``, ``paged_abort_meet_post``
-     - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the post as the last offset that leaves the record. ``ABORT`` is then handed over from 4 cycles before the post to 3 after, and four more times in its cycle. An abort before the post gives ``ABORTED``, and one in its cycle or later leaves the job ``OK``.
-     - engine control
+     - zero-length jobs on a fixed 40-cycle fabric whose write responses are held and released one per cycle, as in the meeting tests. A ``CPL_POP`` swept from -4 to +32 cycles after the last response finds the pop that meets the post as the last offset that leaves the record, and the post is two cycles after that pop's handshake. In every trial of the sweep ``irq_o`` must rise exactly two cycles after the post, which the random regression relies on to find the post. ``ABORT`` is then handed over from 4 cycles before the meeting pop's offset to 3 after, and four more times at that offset. An abort three or more cycles before the post gives ``ABORTED``, and one in the two cycles before it, in its cycle or later leaves the job ``OK``.
+     - engine control, C2
+   * - ``abort_phase_start``
+     - contiguous build, fixed 120-cycle fabric. A 2,048-tuple job of 16 partitions whose input ends on a 512-byte boundary, so the 16 beats of the last burst of the count pass arrive back to back and its last beat is known 15 cycles ahead. A reference run gives the first read of the scatter pass. ``ABORT`` is then handed over at every offset from one cycle before the last beat to one cycle after that read, with a 256-tuple job behind each aborted one. The scatter pass starts after the last beat and no later than its first read, so one trial meets its first cycle. The test cannot see which from the ports, and ``AbortScatterStart_C`` marks it in ``make coverage``. Every trial must end ``ABORTED`` within the bound with no write, no read of the scatter pass may be newly presented from the second cycle after the handshake, and the last beat and the first read of every trial must fall where the reference put them.
+     - C3
+   * - ``abort_oldest_last``
+     - contiguous build, fixed 120-cycle fabric, with the mode that returns the oldest read burst last and the first burst of a 20,000-tuple count pass held until the test releases it. Once the other 15 bursts have returned, three trials follow: ``ABORT`` while the burst is held, which is released 32 cycles later, ``ABORT`` one cycle before the last beat of the burst, and SLVERR on that last beat with ``ABORT`` a cycle later. The fabric's records must show, at the abort or the error, that the first burst was open and the 15 younger ones had returned, and that it returned last. Each trial is checked as in ``abort_phases`` (status, no new request, the bound from the last R beat, no write, a clean job behind it), and the job must issue no read burst beyond the 16.
+     - C4
+   * - ``paged_abort_push``
+     - paged build, fixed 120-cycle fabric. A 2,000-tuple job of 32 partitions given four 4 KB pages waits on the empty ring, found as 400 cycles without an AW with ``STATUS`` busy and ``PAGE_COUNT`` at 0. A planned ``PAGE_PUSH_LO`` of a 4 KB page ends the wait, and ``ABORT`` follows 1 to 32 cycles after its handshake (the earliest handshake the register port allows is 3 cycles after it), one job per offset. Seven more jobs wait behind an 8 KB head page with ``STATUS`` bit 1 set, and a ``PAGE_DISCARD`` puts a 4 KB page at the head, with ``ABORT`` 1 to 32 cycles later. Each job must end ``ABORTED`` within the bound, with ``STATUS`` clear after it and writes only in the pages it took, which are the pages pushed less ``PAGE_COUNT``. Whether it took the new page, and whether it wrote it, is printed per offset, since the order is free. A clean job runs after every eight trials and at the end.
+     - C5
    * - ``enable_hold``, ``paged_enable_hold``
      - ``CONTROL`` reads zero after reset. Four jobs and a rejected one, submitted with ``ENABLE`` clear, wait for 2,000 cycles with ``RING_COUNT`` at 5, ``STATUS`` and ``CPL_COUNT`` at zero and no memory request. One write of ``ENABLE`` with ``ABORT`` starts them, ``CONTROL`` then reads 1, and the jobs complete in submission order. Three more jobs are held the same way after ``ENABLE`` is cleared.
      - engine control
@@ -293,8 +360,11 @@ with the first.
      - ``ENABLE`` is cleared once the first of three jobs has issued its first read, with the other two submitted. The first job completes ``OK``, the others wait for 2,000 cycles with ``RING_COUNT`` at 2 and no read of their input, and both run in order once ``ENABLE`` is set. A write of ``ABORT`` with ``ENABLE`` clear then ends a running job with ``ABORTED`` and holds the job behind it until ``ENABLE`` is set again.
      - engine control
    * - ``enable_meet_take``, ``paged_enable_meet_take``
-     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the take as the last offset that the full ring drops. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, and four more times in its cycle. A clear before the take leaves the next descriptor in the ring, and one in its cycle or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
+     - zero-length jobs held on their write responses behind a full ring, as in ``meet_submit_take``. A submit swept from -4 to +32 cycles after the last response finds the last offset that the full ring drops, which is one cycle before the take. ``ENABLE`` is then cleared from 4 cycles before that offset to 3 after, and four more times at it. A clear two or more cycles before the take leaves the next descriptor in the ring, and one a cycle before the take or later lets it be taken and run, with no further descriptor taken for 500 cycles. Every job completes in order, and no dropped descriptor runs.
      - engine control
+   * - ``enable_clear_take``, ``paged_enable_clear_take``
+     - fixed 40-cycle fabric. A zero-length job is held on its write responses while a 256-tuple job and a zero-length job wait in the ring, and the responses are released one per cycle. A run without a write gives the post (from ``irq_o``) and the first read of the job at the take. ``ABORT`` with ``ENABLE`` kept set is then handed over from two cycles before the post until it has ended that job three times. The first offset that gives ``ABORTED`` is the cycle after the take, and two more aborts in the cycle of the take and two in the cycle after it must repeat the outcome. ``ENABLE`` is then cleared from 4 cycles before the take to 3 after, four more times one cycle before it and twice two cycles before it. A clear up to two cycles before the take must leave ``RING_COUNT`` at 2, ``STATUS`` busy clear and no memory request, with ``PAGE_COUNT`` unchanged in the paged build, and a later clear must let the engine take the job, which makes its first read and, while its responses are held, leaves ``RING_COUNT`` at 1 and ``STATUS`` busy set. No further descriptor may be taken for 500 cycles, and once ``ENABLE`` is set again every job must complete in order and match the model. The post must fall where the reference put it in every trial.
+     - engine control, C2
 
 The remaining tests of the list cover the functional corners.
 
@@ -317,6 +387,9 @@ The remaining tests of the list cover the functional corners.
    * - ``short_job``, ``empty_parts``, ``one_bit``, ``straddle32``, ``zero_length``
      - short jobs off a 32-byte boundary, empty partitions, one radix bit, hash bits across bit 32, zero length
      - corner cases
+   * - ``paged_full_pages``
+     - paged build, every page size and tuple size. Partitions of exactly two full pages of tuples, one tuple fewer, one tuple more and a single tuple sit beside four empty partitions, in a random order, so that a chain can end on a full page. The directory counts and page counts must match the model.
+     - tuple counts derived from the page count
    * - ``slot7``, ``slot6_16b``
      - two lanes of one partition crossing a line end
      - R1
@@ -366,7 +439,7 @@ trial, so a trial that misses its planned cycle fails.
      - a clear of ``EVENTS`` bit 0 at every offset around a completion that asks for an interrupt. The last offset that leaves the bit set meets the completion, and four more clears there must leave the bit and ``irq_o`` set.
      - ``SetMeetsClear_C``
    * - ``meet_submit_take``
-     - submits into a full ring at every offset around the take of the next descriptor. A submit up to the take is dropped with ``EVENTS`` bit 2 set and ``RING_COUNT`` at 63, and a later one is accepted. Four more submits at the take must be dropped. With three descriptors waiting, submits from 24 cycles before the take to 4 after, and four more at the take, must all be accepted. Every job completes in order, and no dropped descriptor runs.
+     - submits into a full ring at every offset around the take of the next descriptor. The submits up to one offset are dropped with ``EVENTS`` bit 2 set and ``RING_COUNT`` at 63, and every later one is accepted. Four more submits at the last dropped offset must be dropped. The test does not locate the take itself, which the interface places one cycle after that offset, and ``enable_clear_take`` finds it from the ``ABORT`` rows. With three descriptors waiting, submits from 24 cycles before the take to 4 after, and four more at the take, must all be accepted. Every job completes in order, and no dropped descriptor runs.
      - ``DropWhileRead_C``, ``ReadHeldOff_C``
    * - ``meet_merge``
      - 8- and 16-byte tuples in 256 to 1,024 partitions of zero to three tuples each, so the drain writes lines that several partitions share. The test counts full 64-byte bursts with tuples of two or more partitions and bursts with three or more, and fails when eight jobs give none of either.
@@ -379,10 +452,10 @@ trial, so a trial that misses its planned cycle fails.
      - header pile-up with every channel throttled
    * - ``paged_lines_held``
      - as ``paged_close_burst`` at 1,024 partitions, with only the write channel throttled. AWREADY and WREADY are high with a probability of 0.3 and half of the ready write responses are withheld, while reads run at full rate.
-     - meant for ``LinesHeld_C``, which it does not reach
+     - ``LinesHeld_C``, header pile-up with only the write channel throttled
    * - ``paged_close_queue``
-     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and does not reach its cover point, so it is not in the paged list. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
-     - meant for ``CloseQueueHalf_C``, which it does not reach
+     - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and is not in the paged list, because the ring stays filled and the closed-page queue therefore stays below half. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
+     - closed-page queue under a slow write channel
 
 Constrained-random regression
 -----------------------------
@@ -415,26 +488,42 @@ read error, a write error, both in one cycle, or a reset. One job in seven
 gets a write of ``CONTROL.ABORT`` (with ``ENABLE`` kept set) at a random cycle,
 a quarter of them within 40 cycles of the submit. The write is made once
 ``STATUS`` shows the job busy, with AW and W presented together so that the
-handshake cycle is known.
+handshake cycle is known. One job in ten runs on a fabric that returns the
+oldest outstanding read burst only after every younger one.
+
+One job in five without a reset also gets an ``ABORT`` while no job runs, in
+one of three places: before its submit with the ring empty, with the job held
+in the ring by ``ENABLE`` cleared before the submit, or after its completion
+has been posted and before the record is popped. After each, ``STATUS`` busy
+must be clear, ``RING_COUNT`` and ``CPL_COUNT`` must be unchanged (1 for the
+held job, 1 behind the post), ``CONTROL.ENABLE`` must keep the value written,
+and no memory request may follow for 24 cycles. An abort before the submit
+must leave ``EVENTS`` bits 0 and 1 clear. The held job is then started by
+setting ``ENABLE``, and every job is checked as below, so an idle abort that
+reaches the next job fails it.
 
 Every job that completes with ``OK`` is checked byte for byte against the model
 and with the four invariants, and its reads must be the two passes (one pass in
 the paged build, with whole-line headers and the chains checked by
 ``lhj::check_paged``). The expected status follows from what the ports showed.
-A job that fails validation must report its code and make no request. A job
-whose first error response is accepted in or before the cycle of the ``ABORT``
-handshake must report that error, read before write in one cycle. A job aborted
-while running must report ``ABORTED`` with a count of zero. ``OK`` is accepted
-instead only when ``irq_o`` shows the completion posted before the abort, or
-within three cycles of it, where the abort may have met the post. Every aborted
-or failed job is then checked for:
+A job that fails validation must report its code and make no request. The post
+is taken as two cycles before the rise of ``irq_o``, which every job with an
+error or an abort asks for. A job whose ``ABORT`` handshake falls in the cycle
+of the post, in one of the two cycles before it or later keeps its own status,
+which is ``OK`` or the code of its first error. Otherwise a job whose first
+error response is accepted in or before the cycle of the ``ABORT`` handshake
+must report that error, read before write in one cycle, and a job aborted while
+running must report ``ABORTED`` with a count of zero. A job that reports
+``ABORTED`` therefore fails when its post is less than three cycles after the
+handshake, and one that reports ``OK`` when the handshake was three or more
+cycles before the post. Every aborted or failed job is then checked for:
 
 * no ARVALID or AWVALID newly asserted after the cycle of the error response,
   or from the second cycle after the ``ABORT`` handshake
 * no byte written outside its output and metadata ranges, and no byte twice,
   or in the paged build outside the pages it took and its directory
-* no R or B handshake after ``irq_o`` rises, and ``irq_o`` rising within 19
-  cycles (16 for the post and 3 for ``EVENTS`` and ``irq_o``) of the later of
+* no R or B handshake after ``irq_o`` rises, and ``irq_o`` rising within 18
+  cycles (16 for the post and 2 for ``EVENTS`` and ``irq_o``) of the later of
   the cut and the last response
 * ``EVENTS`` bits 0 and 1 as the status and the interrupt request give them
 
@@ -470,7 +559,11 @@ Fabric hooks
 
 The fabric model applies backpressure and gaps to the channels that a test
 selects, all five by default. The write-only mode throttles AWREADY and WREADY
-and withholds B, and leaves AR and R at full rate.
+and withholds B, and leaves AR and R at full rate. The oldest-read-last mode
+returns no data for the oldest outstanding read burst while a younger read is
+outstanding, so that burst heads the block's read reorder buffer with the others
+waiting behind it. A test can also hold the oldest burst back until it
+releases it.
 
 The error and reset tests steer the fabric model through two hooks. A monitor
 function is called in every cycle with the port sample, so a test can follow
@@ -486,7 +579,14 @@ Cover points
 
 Every ``LHJ_COVER`` point in ``rtl/`` must be hit in ``make coverage``. The
 table names the test meant to hit each point. Points of the paged units are
-hit by the paged list only.
+hit by the paged list only, except ``CloseQueueHalf_C``, which the metadata
+unit list (``dv/tests/meta_tests.txt``, described in ``dv/meta_tb/README.rst``)
+hits.
+
+``CloseQueueHalf_C`` needs the closed-page queue at 8 entries, which is also
+its most. The queue fills only while closing lines wait in flush for pages and
+the write channel is stalled, and the top-level tests keep the page ring
+filled, so none of them reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -525,6 +625,18 @@ hit by the paged list only.
    * - ``ErrorInMeta_C``
      - ``lhj_ctrl_seq``
      - ``error_meta_write``
+   * - ``AbortPhaseStart_C``
+     - ``lhj_ctrl_seq``
+     - ``abort_phase_start``
+   * - ``AbortScatterStart_C``
+     - ``lhj_ctrl_seq``
+     - ``abort_phase_start``
+   * - ``AbortOldestLast_C``
+     - ``lhj_rd``
+     - ``abort_oldest_last``
+   * - ``AbortPagePush_C``
+     - ``lhj_ctrl``
+     - ``paged_abort_push``
    * - ``UpperHalfBurst_C``
      - ``lhj_flush``
      - ``error_drain_write``, ``uc1``
@@ -566,7 +678,7 @@ hit by the paged list only.
      - ``paged_overflow``
    * - ``LinesHeld_C``
      - ``lhj_meta_page``
-     - none (``paged_lines_held`` was meant to reach it)
+     - ``paged_lines_held`` of the paged list and of the metadata unit list
    * - ``CloseQueueHalf_C``
      - ``lhj_meta_page``
-     - none (``paged_close_queue`` was meant to reach it)
+     - ``paged_close_queue`` of the metadata unit list

@@ -15,8 +15,10 @@ namespace tb {
 
 class ProtocolChecker {
  public:
-  // The cycle in which rst_ni rises counts as reset, and the two cycles after
-  // it still behave as reset, so ports are checked quiet for three cycles.
+  // The block leaves reset at the second rising edge after rst_ni rises, and
+  // its registered outputs first change at the third, so the cycle of the rise
+  // and the two after it are quiet. Every output may be active from the next
+  // cycle, and RREADY and BREADY must be high there.
   static constexpr unsigned kResetTail = 3;
 
   void reset();
@@ -46,7 +48,7 @@ class ProtocolChecker {
   void check_read_request(const PortSample& s, uint64_t cycle) const;
   void match_write_data(uint64_t cycle);
 
-  bool in_reset_ = true;
+  bool started_ = false;
   unsigned since_release_ = 0;
   PortSample previous_{};
   bool have_previous_ = false;

@@ -21,6 +21,7 @@ constexpr uint32_t kAbort = LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT;
 constexpr unsigned kQuietCycles = 100;
 constexpr unsigned kReleaseLead = 48;
 constexpr unsigned kRepeats = 4;
+constexpr long kNoAbort = LONG_MIN;
 
 using Trigger = std::function<bool(const Flow&, uint64_t)>;
 
@@ -410,6 +411,163 @@ void test_paged_abort_phases(Harness& h) {
   report_findings();
 }
 
+// Two jobs back to back
+
+// Job A runs with the completion interrupt and the probe. Job B is a
+// zero-length job behind it, so it takes no page and its writes are the only
+// requests after A's completion. An abort that lands in B ends it, so B shows
+// whether an abort planned after A's end had any effect.
+struct PairTrial {
+  Flow a;
+  std::vector<PlannedWrite> writes;
+  Completion first{};
+  Completion second{};
+  uint64_t second_first_request = 0;
+  std::vector<uint64_t> second_fresh;
+  std::string second_first_fresh;
+  bool second_requests = false;
+  uint64_t pages_taken = 0;
+};
+
+JobCase zero_length_job(Kit& kit, const std::string& label) {
+  lhj::Job j = kit.job(0, LHJ_TUPLE_8, 4, LHJ_PAGE_4K);
+  j.irq = false;
+  return kit.prepare(j, label);
+}
+
+// A's post, from the rise of irq_o two cycles after it
+uint64_t post_of(const Flow& f) { return f.irq_rise - kIrqLag; }
+
+using PairSetup = std::function<void(Probe&, PairTrial&)>;
+
+// Submit A and B, let setup plan the register writes, and run both to their
+// records. With held set, both wait in the ring with ENABLE clear, and setup
+// must plan the ENABLE write. A's expected record comes from point, and B's
+// from where the abort landed.
+PairTrial run_pair(Kit& kit, JobCase& a, JobCase& b, bool held, bool watch_error, const PairSetup& setup,
+                   const std::function<lhj::AbortPoint(const Flow&)>& point) {
+  Harness& h = kit.h;
+  a.job.irq = true;
+  h.write_reg(LHJ_REG_CONTROL, held ? 0 : LHJ_CONTROL_ENABLE);
+  h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+  h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
+  kit.feed(a);
+  kit.begin({&a, &b});
+  h.checker.watch_abort = watch_error;
+  const size_t pages_before = kit.ring.queued();
+
+  PairTrial t;
+  {
+    Probe probe(h, a.job, kit.paged);
+    h.submit(a.job);
+    h.submit(b.job);
+    progress(format("[%llu] submit '%s' and '%s' behind it", (unsigned long long)h.cycle(), a.label.c_str(),
+                    b.label.c_str()));
+    setup(probe, t);
+
+    // Follow B, which can only make requests once A has posted
+    auto previous = std::make_shared<PortSample>();
+    std::function<void(const Flow&, uint64_t)> inner = probe.extra;
+    probe.extra = [&h, &t, previous, inner](const Flow& f, uint64_t cycle) {
+      const PortSample& s = h.sample();
+      const PortSample& p = *previous;
+      if (f.irq_rise) {
+        h.checker.watch_abort = false;
+        const bool new_ar = s.ar_valid && !(p.ar_valid && !p.ar_ready);
+        const bool new_aw = s.aw_valid && !(p.aw_valid && !p.aw_ready);
+        if (s.ar_valid || s.aw_valid) t.second_requests = true;
+        if (new_ar || new_aw) {
+          if (!t.second_first_request) t.second_first_request = cycle;
+          if (t.second_fresh.empty())
+            t.second_first_fresh = format("%sVALID %s newly asserted at cycle %llu", new_ar ? "AR" : "AW",
+                                          hex(new_ar ? s.ar_addr : s.aw_addr).c_str(), (unsigned long long)cycle);
+          t.second_fresh.push_back(cycle);
+        }
+      }
+      *previous = s;
+      if (inner) inner(f, cycle);
+    };
+
+    h.set_deadline(h.cycle() + kit.bound(a.job) + 20000, format("jobs '%s' and '%s'", a.label.c_str(),
+                                                                 b.label.c_str()));
+    while (!probe.flow.irq_rise || !probe.writes_done() || h.completions_waiting() < 2) h.step(4);
+    if (h.hbm.reads_outstanding() || h.hbm.writes_outstanding())
+      h.fail(format("job '%s' completed with %zu reads and %zu writes outstanding", b.label.c_str(),
+                    h.hbm.reads_outstanding(), h.hbm.writes_outstanding()));
+    h.step(8);
+    h.clear_deadline();
+    t.a = probe.flow;
+    for (size_t i = 0; i < probe.writes_planned(); ++i) t.writes.push_back(probe.write(i));
+  }
+  h.checker.watch_abort = false;
+
+  // Check A's record
+  const Flow& f = t.a;
+  kit.expect_abort(a, point(f), f.error ? (f.read_error ? LHJ_STATUS_READ_ERROR : LHJ_STATUS_WRITE_ERROR) : 0);
+  t.first = h.pop_completion();
+  if (t.first.tag != a.job.tag || t.first.status != a.expect_status || t.first.count != a.expect_count)
+    h.fail(format("job '%s': completion tag %u status 0x%02x count %u, expected tag %u status 0x%02x (%s) count %u",
+                  a.label.c_str(), t.first.tag, t.first.status, t.first.count, a.job.tag, a.expect_status,
+                  status_name(a.expect_status), a.expect_count));
+
+  // Check B's record against the model for where the abort landed
+  t.second = h.pop_completion();
+  lhj::AbortPoint second_point = lhj::AbortPoint::Idle;
+  if (t.second.status == LHJ_STATUS_ABORTED)
+    second_point = t.second_requests ? lhj::AbortPoint::Running : lhj::AbortPoint::Fetch;
+  kit.expect_abort(b, second_point, 0);
+  if (t.second.tag != b.job.tag || t.second.status != b.expect_status || t.second.count != b.expect_count)
+    h.fail(format("job '%s': completion tag %u status 0x%02x (%s) count %u, expected tag %u status 0x%02x (%s) or "
+                  "ABORTED, count %u",
+                  b.label.c_str(), t.second.tag, t.second.status, status_name(t.second.status), t.second.count,
+                  b.job.tag, b.expect_status, status_name(b.expect_status), b.expect_count));
+
+  // Check A's requests and completion after its abort or error
+  if (a.expect_status == LHJ_STATUS_READ_ERROR || a.expect_status == LHJ_STATUS_WRITE_ERROR ||
+      a.expect_status == LHJ_STATUS_ABORTED) {
+    if (f.new_requests && f.abort_handshake < f.irq_rise)
+      note(h, format("job '%s': %s, after the abort write handshake of cycle %llu", a.label.c_str(),
+                     f.first_new_request.c_str(), (unsigned long long)f.abort_handshake));
+    if (f.open_at_irq)
+      note(h, format("job '%s': completion seen at cycle %llu with %llu requests of the job still open",
+                     a.label.c_str(), (unsigned long long)f.irq_rise, (unsigned long long)f.open_at_irq));
+    uint64_t stop = f.abort_handshake && f.abort_handshake < f.irq_rise ? f.abort_handshake : f.irq_rise;
+    if (f.error && f.error_cycle < stop) stop = f.error_cycle;
+    const uint64_t reference = std::max(stop, f.last_response);
+    if (f.irq_rise > reference + kAbortBound + kIrqLag)
+      note(h, format("job '%s': irq_o rose at cycle %llu, %llu cycles after cycle %llu, where %u + %u is the bound",
+                     a.label.c_str(), (unsigned long long)f.irq_rise,
+                     (unsigned long long)(f.irq_rise - reference), (unsigned long long)reference, kAbortBound,
+                     kIrqLag));
+  }
+
+  // Check that an aborted B made no new request from the second cycle after the handshake
+  if (t.second.status == LHJ_STATUS_ABORTED) {
+    const uint64_t handshake = f.abort_handshake;
+    if (!handshake) h.fail(format("job '%s' ABORTED without an abort write", b.label.c_str()));
+    const uint64_t late = uint64_t(
+        std::count_if(t.second_fresh.begin(), t.second_fresh.end(), [&](uint64_t c) { return c > handshake + 1; }));
+    if (late)
+      note(h, format("job '%s': %llu requests newly asserted from the second cycle after the abort handshake of cycle "
+                     "%llu, first %s",
+                     b.label.c_str(), (unsigned long long)late, (unsigned long long)handshake,
+                     t.second_first_fresh.c_str()));
+  }
+  expect_reg(h, LHJ_REG_EVENTS, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR, LHJ_EVENT_COMPLETION | LHJ_EVENT_JOB_ERROR,
+             "EVENTS after '" + a.label + "'");
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after both jobs");
+  h.write_reg(LHJ_REG_EVENTS, kEventsAll);
+  h.write_reg(LHJ_REG_IRQ_ENABLE, 0);
+  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
+
+  // Check the bytes of both jobs
+  if (kit.paged) t.pages_taken = pages_before - kit.ring.count();
+  std::vector<JobCase> jobs{a, b};
+  kit.check(jobs, {t.pages_taken, 0});
+  return t;
+}
+
+
 // Abort during fetch and validation
 
 // Submit a staged descriptor and write ABORT delay cycles after the submit's handshake
@@ -514,10 +672,44 @@ void test_abort_fetch(Harness& h) {
   report_findings();
 }
 
+// Invalid descriptor A held in the ring with the zero-length job B behind it.
+// ENABLE is written on a planned cycle and ABORT delay cycles after its
+// handshake, so the abort sweeps A's fetch and validation, the gap between
+// the jobs and B's first writes.
+struct InvalidTrial {
+  long offset = 0;
+  long post = 0;
+  long second_request = 0;
+  uint8_t second_status = 0;
+};
+
+InvalidTrial invalid_trial(Kit& kit, const lhj::Job& job, const char* name, long delay, unsigned lag) {
+  Harness& h = kit.h;
+  JobCase a = kit.prepare(job, delay < 0 ? format("%s without abort", name)
+                                         : format("%s, abort %ld cycles after ENABLE", name, delay));
+  JobCase b = zero_length_job(kit, "zero-length job behind it");
+  size_t enable = 0;
+  const PairTrial t = run_pair(
+      kit, a, b, true, false,
+      [&](Probe& probe, PairTrial&) {
+        const uint64_t present = h.cycle() + 2;
+        enable = probe.plan(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE, present);
+        if (delay >= 0) probe.plan_abort(present + lag + uint64_t(delay), kAbort);
+      },
+      [](const Flow&) { return lhj::AbortPoint::Fetch; });
+  if (h.checker.request_valid_cycles && !t.second_requests) h.fail(format("%s made memory requests", name));
+  InvalidTrial r;
+  const long start = long(t.writes[enable].handshake);
+  r.offset = delay < 0 ? LONG_MAX : long(t.a.abort_handshake) - start;
+  r.post = long(post_of(t.a)) - start;
+  r.second_request = t.second_first_request ? long(t.second_first_request) - start : LONG_MAX;
+  r.second_status = t.second.status;
+  return r;
+}
+
 void test_abort_invalid(Harness& h) {
   Kit kit(h);
   expect_build(kit);
-  h.write_reg(LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE);
   const unsigned lag = write_lag(h);
   h.hbm.config = HbmConfig{};
   struct Fault {
@@ -533,21 +725,42 @@ void test_abort_invalid(Harness& h) {
          j.length = 3;
        }}};
   for (const Fault& fault : faults) {
-    std::string line;
-    for (long delay = 0; delay <= 12; ++delay) {
+    auto invalid = [&]() {
       lhj::Job j = kit.job(300, LHJ_TUPLE_8, 4);
       fault.apply(j);
-      JobCase a = kit.prepare(j, format("%s, abort %ld cycles after the submit", fault.name, delay));
-      if (a.expect_status != fault.status)
-        throw TestFailure(format("test setup: the model gives 0x%02x", a.expect_status));
-      const FetchTrial t = fetch_trial(kit, a, delay, lag);
-      line += format(" %ld:%s", t.offset, status_name(t.status));
-      if (t.status != fault.status)
-        h.fail(format("%s with ABORT at offset %ld completed with 0x%02x (%s), expected its validation code 0x%02x",
-                      fault.name, t.offset, t.status, status_name(t.status), fault.status));
-      if (t.requests) h.fail(format("%s made memory requests", fault.name));
+      return j;
+    };
+
+    // Find A's post and B's first write without an abort
+    const InvalidTrial reference = invalid_trial(kit, invalid(), fault.name, -1, lag);
+    if (reference.second_status != LHJ_STATUS_OK) h.fail("the job behind the invalid one failed without an abort");
+    progress(format("%s: post %ld and first write of the next job %ld cycles after the ENABLE handshake", fault.name,
+                    reference.post, reference.second_request));
+
+    // Sweep the abort over A and the take of B, then place it around B's first write
+    std::vector<long> delays;
+    for (long delay = 0; delay <= reference.post + 8; ++delay) delays.push_back(delay);
+    for (long delay = reference.second_request - 2; delay <= reference.second_request + 2; ++delay)
+      if (delay > reference.post + 8) delays.push_back(delay);
+    std::string line;
+    bool aborted = false;
+    for (long delay : delays) {
+      const InvalidTrial t = invalid_trial(kit, invalid(), fault.name, delay, lag);
+      line += format(" %ld:%s", t.offset, t.second_status == LHJ_STATUS_OK ? "ok" : "ABORTED");
+      if (t.post != reference.post || (t.second_request != reference.second_request && t.second_request != LONG_MAX))
+        throw TestFailure(format("test setup: post at %ld and first write at %ld, the reference gave %ld and %ld",
+                                 t.post, t.second_request, reference.post, reference.second_request));
+      if (t.offset <= t.post && t.second_status != LHJ_STATUS_OK)
+        note(h, format("%s: ABORT %ld cycles after ENABLE, in or before the post at %ld, ended the job behind it",
+                       fault.name, t.offset, t.post));
+      if (t.offset >= reference.second_request && t.second_status != LHJ_STATUS_ABORTED)
+        note(h, format("%s: ABORT %ld cycles after ENABLE, after the next job's first write at %ld, left it %s",
+                       fault.name, t.offset, reference.second_request, status_name(t.second_status)));
+      if (aborted && t.second_status == LHJ_STATUS_OK)
+        note(h, format("%s: ABORT at %ld left the next job OK after an earlier offset ended it", fault.name, t.offset));
+      aborted = aborted || t.second_status == LHJ_STATUS_ABORTED;
     }
-    progress(format("%s, outcome by offset:%s", fault.name, line.c_str()));
+    progress(format("%s, next job's outcome by abort offset from ENABLE:%s", fault.name, line.c_str()));
   }
   kit.run_clean("clean job after the invalid descriptors");
   report_findings();
@@ -612,7 +825,7 @@ void arm_read_error(Harness& h, Probe& probe, uint64_t beats_before, long abort_
     h.hbm.timed.armed = true;
     h.hbm.timed.from_cycle = error_at;
     h.hbm.timed.on_read = true;
-    probe.plan_abort(uint64_t(long(error_at) + abort_after - long(lag)), kAbort);
+    if (abort_after != kNoAbort) probe.plan_abort(uint64_t(long(error_at) + abort_after - long(lag)), kAbort);
   };
 }
 
@@ -629,7 +842,7 @@ void arm_write_error(Harness& h, Probe& probe, long abort_after, unsigned lag) {
       h.hbm.timed.from_cycle = *release;
       h.hbm.timed.on_write = true;
       h.hbm.timed.resp = kRespDecerr;
-      probe.plan_abort(uint64_t(long(*release) + abort_after - long(lag)), kAbort);
+      if (abort_after != kNoAbort) probe.plan_abort(uint64_t(long(*release) + abort_after - long(lag)), kAbort);
     }
     if (*release && cycle + 1 == *release) h.hbm.hold_b = false;
   };
@@ -685,44 +898,97 @@ void test_abort_meet_error(Harness& h) {
   report_findings();
 }
 
+// A timed error in job A, then ABORT in A's ending, around its post, or once
+// the zero-length job B behind it has written. Only the last can end a job,
+// so an abort that the block ignores leaves B OK there and fails the test.
 void test_abort_after_error(Harness& h) {
   Kit kit(h);
   expect_build(kit);
   const unsigned lag = write_lag(h);
+  enum class Place { Error, Post, Next };
   struct Trial {
     bool on_read;
-    long after;
+    Place place;
+    long delay;
   };
-  const std::vector<Trial> trials{{true, 1},  {true, 2},  {true, 4},  {true, 16},
-                                  {true, 64}, {false, 1}, {false, 4}, {false, 64}};
+  const std::vector<Trial> trials{
+      {true, Place::Error, 1},  {true, Place::Error, 2},  {true, Place::Error, 16}, {true, Place::Error, 64},
+      {true, Place::Post, -3},  {true, Place::Post, -2},  {true, Place::Post, -1},  {true, Place::Post, 0},
+      {true, Place::Post, 1},   {true, Place::Post, 2},   {true, Place::Post, 3},   {true, Place::Next, 1},
+      {false, Place::Error, 1}, {false, Place::Error, 64}, {false, Place::Post, -2}, {false, Place::Post, 0},
+      {false, Place::Post, 2},  {false, Place::Next, 1}};
+  const char* places[] = {"after the error", "from the expected post", "after the next job's first write"};
+
+  // Cycles from the error to A's post in the last trial of each kind
+  long gap[2] = {0, 0};
+  std::map<long, std::string> near_post[2];
   for (const Trial& trial : trials) {
     fixed_fabric(h);
     const char* kind = trial.on_read ? "read" : "write";
-    JobCase a = kit.prepare(kit.job(8000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
-                            format("ABORT %ld cycles after a %s error", trial.after, kind));
-    kit.feed(a);
+    JobCase a = kit.prepare(kit.job(4000, LHJ_TUPLE_8, 6, LHJ_PAGE_4K),
+                            format("ABORT %+ld cycles %s of a %s error", trial.delay, places[int(trial.place)], kind));
+    JobCase b = zero_length_job(kit, "zero-length job behind it");
     const uint64_t beats = input_beats(a.job);
-    Plan plan;
-    plan.watch_error = true;
-    plan.wait = [&](Probe& probe) {
+    long abort_after = kNoAbort;
+    if (trial.place == Place::Error) abort_after = trial.delay;
+    if (trial.place == Place::Post) abort_after = gap[trial.on_read] + trial.delay;
+    PairSetup setup = [&](Probe& probe, PairTrial& t) {
       if (trial.on_read)
-        arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, trial.after, lag);
+        arm_read_error(h, probe, kit.paged ? beats / 2 : beats + beats / 3, abort_after, lag);
       else
-        arm_write_error(h, probe, trial.after, lag);
+        arm_write_error(h, probe, abort_after, lag);
+      if (trial.place != Place::Next) return;
+      std::function<void(const Flow&, uint64_t)> inner = probe.extra;
+      auto planned = std::make_shared<bool>(false);
+      probe.extra = [&, inner, planned](const Flow& f, uint64_t cycle) {
+        if (inner) inner(f, cycle);
+        if (*planned || !t.second_first_request) return;
+        probe.plan_abort(uint64_t(long(cycle) + trial.delay - long(lag)), kAbort);
+        *planned = true;
+      };
     };
-    plan.point = [&](const Flow& f) {
+    const PairTrial t = run_pair(kit, a, b, false, true, setup, [&](const Flow& f) {
       if (!h.hbm.timed.fired || !f.error || f.read_error != trial.on_read)
         throw TestFailure(format("test setup: the %s error was never sent", kind));
       if (f.abort_handshake <= h.hbm.timed.fired_cycle) throw TestFailure("test setup: the abort came first");
-      progress(format("  abort %llu cycles after the error, %s the completion",
-                      (unsigned long long)(f.abort_handshake - h.hbm.timed.fired_cycle),
-                      f.abort_handshake < f.irq_rise ? "before" : "after"));
       return lhj::AbortPoint::AfterError;
-    };
-    run_abort(kit, a, nullptr, plan);
+    });
     h.hbm.timed = TimedError{};
     h.hbm.hold_b = false;
-    kit.run_clean(format("clean job after the %s error", kind));
+
+    // Place the abort against the error, A's post and B's first write
+    const Flow& f = t.a;
+    const long from_error = long(f.abort_handshake) - long(f.error_cycle);
+    const long from_post = long(f.abort_handshake) - long(post_of(f));
+    gap[trial.on_read] = long(post_of(f)) - long(f.error_cycle);
+    progress(format("  abort %ld cycles after the error and %+ld from the post, next job %s", from_error, from_post,
+                    status_name(t.second.status)));
+    if (trial.place == Place::Error && from_error != trial.delay)
+      throw TestFailure(format("test setup: abort %ld cycles after the error, planned %ld", from_error, trial.delay));
+    if (from_post <= 0 && t.second.status != LHJ_STATUS_OK)
+      note(h, format("ABORT %ld cycles after a %s error and %+ld from the post ended the job behind it", from_error,
+                     kind, from_post));
+    if (trial.place == Place::Next && t.second.status != LHJ_STATUS_ABORTED)
+      note(h, format("ABORT after the first write of the job behind the %s error left that job %s", kind,
+                     status_name(t.second.status)));
+    if (trial.place == Place::Post) near_post[trial.on_read][from_post] += status_name(t.second.status)[0];
+    if (trial.place == Place::Next) kit.run_clean(format("clean job after the %s error", kind));
+  }
+
+  // Near the post the next job may only change from OK to ABORTED once, as the abort moves later
+  for (const bool on_read : {true, false}) {
+    std::string line;
+    bool aborted = false;
+    for (const auto& [offset, outcomes] : near_post[on_read]) {
+      line += format(" %+ld:%s", offset, outcomes.c_str());
+      if (aborted && outcomes.find('O') != std::string::npos)
+        note(h, format("ABORT %+ld cycles from the post of a job ended by an error left the next job OK after an "
+                       "earlier offset ended it",
+                       offset));
+      aborted = aborted || outcomes.find('A') != std::string::npos;
+    }
+    progress(format("next job by abort offset from the post of the %s error job (O for OK, A for ABORTED):%s",
+                    on_read ? "read" : "write", line.c_str()));
   }
   report_findings();
 }
@@ -731,6 +997,7 @@ void test_abort_after_error(Harness& h) {
 
 struct PostTrial {
   long offset = 0;
+  long irq = 0;
   uint8_t status = 0;
   uint8_t model_status = 0;
   unsigned left = 0;
@@ -786,6 +1053,7 @@ PostTrial post_trial(Kit& kit, unsigned lag, uint32_t addr, uint32_t data, long 
     h.clear_deadline();
     flow = probe.flow;
     t.offset = long(probe.write(index).handshake) - long(last_seen);
+    t.irq = long(flow.irq_rise) - long(last_seen);
     if (last_seen != last || t.offset != offset)
       throw TestFailure(format("test setup: write handshake at %llu and last response at %llu, planned %llu and %llu",
                                (unsigned long long)probe.write(index).handshake, (unsigned long long)last_seen,
@@ -831,8 +1099,12 @@ void test_abort_meet_post(Harness& h) {
 
   // Find the post as the last offset where a pop on the empty queue leaves the record
   std::map<long, bool> left;
-  for (long offset = -4; offset <= 32; ++offset)
-    left[offset] = post_trial(kit, lag, LHJ_REG_CPL_POP, 1, offset).left == 1;
+  std::map<long, long> irq;
+  for (long offset = -4; offset <= 32; ++offset) {
+    const PostTrial t = post_trial(kit, lag, LHJ_REG_CPL_POP, 1, offset);
+    left[offset] = t.left == 1;
+    irq[offset] = t.irq;
+  }
   long post = LONG_MIN;
   bool cleared = false;
   std::string line;
@@ -844,7 +1116,17 @@ void test_abort_meet_post(Harness& h) {
   }
   progress(format("record left by a pop on the empty queue, by offset:%s", line.c_str()));
   if (post == LONG_MIN || !cleared) throw TestFailure("test setup: the pop sweep found no post");
-  progress(format("[%llu] the post is %ld cycles after the last write response", (unsigned long long)h.cycle(), post));
+  progress(format("[%llu] the pop that meets the post has its handshake %ld cycles after the last write response, so "
+                  "the post is %ld cycles after it",
+                  (unsigned long long)h.cycle(), post, post + 2));
+
+  // The post acts two cycles after the pop handshake that meets it, and irq_o
+  // rises two cycles after the post, through EVENTS and its own register
+  for (const auto& [offset, rise] : irq)
+    if (rise != post + 2 + long(kIrqLag))
+      note(h, format("irq_o rose %ld cycles after the last write response with the pop at %+ld, and the post at %+ld "
+                     "gives %ld",
+                     rise, offset, post + 2, post + 2 + long(kIrqLag)));
 
   // Abort around the post, where an abort before it gives ABORTED
   std::vector<long> offsets;
@@ -865,6 +1147,308 @@ void test_abort_meet_post(Harness& h) {
   report_findings();
 }
 
+// Abort with the oldest read burst returned last
+
+// The fabric holds back the first read burst of the count pass, so the 15
+// bursts behind it return and wait behind it in the read reorder buffer. The
+// trial then aborts while that burst is held, aborts one cycle before its last
+// beat, or answers its last beat with SLVERR and aborts a cycle later.
+enum class OldestLast { AbortHeld, AbortBeforeLastBeat, ErrorOnLastBeat };
+
+void oldest_trial(Kit& kit, OldestLast kind, const char* name) {
+  Harness& h = kit.h;
+  fixed_fabric(h);
+  h.hbm.config.oldest_read_last = true;
+  JobCase a = kit.prepare(kit.job(20000, LHJ_TUPLE_8, 6), name);
+  JobCase b = kit.prepare(kit.job(3000, LHJ_TUPLE_8, 6), format("job after '%s'", name));
+
+  // Fabric records at the abort or the error
+  struct Meeting {
+    uint64_t cycle = 0;
+    size_t oldest = SIZE_MAX;
+    size_t younger = 0;
+    size_t younger_open = 0;
+  };
+  auto meeting = std::make_shared<Meeting>();
+  auto take_records = [&h, meeting](uint64_t cycle) {
+    const std::vector<ReadRecord>& reads = h.hbm.reads();
+    meeting->cycle = cycle;
+    for (size_t i = 0; i < reads.size(); ++i) {
+      const bool open = !reads[i].done_cycle || reads[i].done_cycle >= cycle;
+      if (meeting->oldest == SIZE_MAX) {
+        if (open) meeting->oldest = i;
+        continue;
+      }
+      if (reads[i].cycle > cycle) continue;
+      ++meeting->younger;
+      if (open) ++meeting->younger_open;
+    }
+  };
+
+  Plan plan;
+  plan.watch_error = kind == OldestLast::ErrorOnLastBeat;
+  plan.wait = [&](Probe& probe) {
+    // Wait until the first burst is the only read outstanding, with 15 returned behind it
+    h.set_deadline(h.cycle() + 20000, "15 read bursts returned behind the held one");
+    while (true) {
+      const std::vector<ReadRecord>& reads = h.hbm.reads();
+      if (reads.size() >= kReadIds && !reads[0].done_cycle && h.hbm.reads_outstanding() == 1) break;
+      h.step();
+    }
+    h.set_deadline(h.cycle() + kit.bound(a.job), format("job '%s'", name));
+    const uint64_t now = h.cycle();
+    progress(format("[%llu] first read burst held with %zu returned behind it", (unsigned long long)now,
+                    h.hbm.reads().size() - 1));
+
+    // The held burst streams its 16 beats from the release, one per cycle
+    const uint64_t release = kind == OldestLast::AbortHeld ? now + 40 : now + 8;
+    const uint64_t last_beat = release + h.hbm.reads()[0].len;
+    if (kind == OldestLast::AbortHeld) probe.plan_abort(now + 8, kAbort);
+    if (kind == OldestLast::AbortBeforeLastBeat) probe.plan_abort(last_beat - 1, kAbort);
+    if (kind == OldestLast::ErrorOnLastBeat) {
+      // The abort follows the error, which keeps its code
+      probe.plan_abort(last_beat + 1, kAbort);
+      h.hbm.timed = TimedError{};
+      h.hbm.timed.armed = true;
+      h.hbm.timed.from_cycle = last_beat;
+      h.hbm.timed.on_read = true;
+    }
+    probe.extra = [&h, release, meeting, take_records, kind](const Flow& f, uint64_t cycle) {
+      if (cycle + 1 == release) h.hbm.hold_oldest_read = false;
+      const bool abort_now = f.abort_handshake == cycle && kind != OldestLast::ErrorOnLastBeat;
+      const bool error_now = f.error && f.error_cycle == cycle && kind == OldestLast::ErrorOnLastBeat;
+      if ((abort_now || error_now) && !meeting->cycle) take_records(cycle);
+    };
+  };
+  plan.point = [&](const Flow& f) {
+    if (kind != OldestLast::ErrorOnLastBeat) return lhj::AbortPoint::Running;
+    if (!f.error || !f.read_error) throw TestFailure("test setup: the read error was never sent");
+    return lhj::AbortPoint::AfterError;
+  };
+  h.hbm.hold_oldest_read = true;
+  const Flow flow = run_abort(kit, a, &b, plan);
+  h.hbm.config.oldest_read_last = false;
+  h.hbm.hold_oldest_read = false;
+  h.hbm.timed = TimedError{};
+
+  // Show from the fabric records that the meeting happened
+  const std::vector<ReadRecord>& reads = h.hbm.reads();
+  if (!meeting->cycle) throw TestFailure("test setup: no abort or error seen");
+  progress(format("  at cycle %llu: burst %zu open, %zu younger bursts issued of which %zu open, burst 0 returned at "
+                  "%llu, last R beat at %llu",
+                  (unsigned long long)meeting->cycle, meeting->oldest, meeting->younger, meeting->younger_open,
+                  (unsigned long long)reads[0].done_cycle, (unsigned long long)flow.last_read));
+  if (meeting->oldest != 0 || meeting->younger != kReadIds - 1 || meeting->younger_open)
+    throw TestFailure("test setup: the oldest burst was not the only one outstanding behind 15 returned bursts");
+  for (const ReadRecord& r : reads)
+    if (r.done_cycle > reads[0].done_cycle && r.cycle < reads[0].done_cycle)
+      throw TestFailure("test setup: a burst issued before the oldest returned came back after it");
+  if (kind == OldestLast::ErrorOnLastBeat && flow.error_cycle != reads[0].done_cycle)
+    throw TestFailure(format("test setup: the error went out at cycle %llu, the last beat of the oldest burst at %llu",
+                             (unsigned long long)flow.error_cycle, (unsigned long long)reads[0].done_cycle));
+  if (kind == OldestLast::AbortBeforeLastBeat && flow.abort_handshake + 1 != reads[0].done_cycle)
+    throw TestFailure(format("test setup: abort handshake at cycle %llu, the last beat of the oldest burst at %llu",
+                             (unsigned long long)flow.abort_handshake, (unsigned long long)reads[0].done_cycle));
+  if (flow.ars != kReadIds) note(h, format("'%s' issued %llu read bursts, the 16 of the meeting expected", name,
+                                           (unsigned long long)flow.ars));
+}
+
+void test_abort_oldest_last(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  oldest_trial(kit, OldestLast::AbortHeld, "abort with the oldest read burst held");
+  oldest_trial(kit, OldestLast::AbortBeforeLastBeat, "abort one cycle before the last beat of the oldest burst");
+  oldest_trial(kit, OldestLast::ErrorOnLastBeat, "SLVERR on the last beat of the oldest burst");
+  report_findings();
+}
+
+// Abort in the first cycle of the scatter pass
+
+// The scatter pass starts in a cycle after the last beat of the count pass
+// and no later than its first read, so a sweep of the abort handshake over
+// every cycle from the last beat to that read meets the start in exactly one
+// trial. The fabric is fixed and the input ends on a burst boundary, so the
+// last burst's beats arrive back to back and the last beat is known 15 cycles
+// ahead.
+void test_abort_phase_start(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  const unsigned lag = write_lag(h);
+  const unsigned bits = unsigned(h.plusarg("bits", 4));
+  fixed_fabric(h);
+  lhj::Job base = kit.job(2048, LHJ_TUPLE_8, bits);
+  base.in_addr &= ~uint64_t(511);
+  fill(h, base);
+  const uint64_t bursts = pass_bursts(base);
+
+  // Find the first read of the scatter pass after the last beat of the count pass
+  long first_read = 0;
+  {
+    Probe probe(h, base, false);
+    uint64_t scatter_ar = 0, count_end = 0;
+    probe.extra = [&](const Flow& f, uint64_t cycle) {
+      if (!count_end && f.read_beats == f.beats) count_end = cycle;
+      if (!scatter_ar && f.ars > bursts) scatter_ar = cycle;
+    };
+    run_checked(h, base, "reference run for the scatter start");
+    first_read = long(scatter_ar) - long(count_end);
+    if (!scatter_ar || !count_end || first_read < 1)
+      throw TestFailure("test setup: the reference run shows no second pass after the first");
+  }
+  progress(format("reference: first read of the scatter pass %ld cycles after the last beat of the count pass",
+                  first_read));
+
+  // Sweep the abort from one cycle before the last beat to one cycle after the first scatter read
+  std::string line;
+  for (long offset = -1; offset <= first_read + 1; ++offset) {
+    lhj::Job again = base;
+    again.tag = new_tag();
+    JobCase a = kit.prepare(again, format("abort %+ld cycles from the last beat of the count pass", offset));
+    JobCase b = kit.prepare(kit.job(256, LHJ_TUPLE_8, bits), "job after the abort at the scatter start");
+    uint64_t planned_last = 0;
+    uint64_t scatter_ar = 0, count_end = 0;
+    Plan plan;
+    plan.point = running;
+    plan.wait = [&](Probe& probe) {
+      probe.extra = [&](const Flow& f, uint64_t cycle) {
+        if (!count_end && f.read_beats == f.beats) count_end = cycle;
+        if (!scatter_ar && f.ars > bursts) scatter_ar = cycle;
+        if (planned_last || f.read_beats + 15 != f.beats) return;
+        planned_last = cycle + 15;
+        probe.plan_abort(uint64_t(long(planned_last) + offset - long(lag)), kAbort);
+      };
+    };
+    const Flow f = run_abort(kit, a, &b, plan);
+    if (count_end != planned_last)
+      throw TestFailure(format("test setup: last beat of the count pass at %llu, expected at %llu",
+                               (unsigned long long)count_end, (unsigned long long)planned_last));
+    const long measured = long(f.abort_handshake) - long(count_end);
+    if (measured != offset)
+      throw TestFailure(format("test setup: abort %ld cycles from the last beat, planned %ld", measured, offset));
+    const long read_at = scatter_ar ? long(scatter_ar) - long(count_end) : LONG_MAX;
+    if (scatter_ar && read_at != first_read)
+      throw TestFailure(format("test setup: first scatter read %ld cycles after the last beat, the reference gave %ld",
+                               read_at, first_read));
+
+    // A read of the scatter pass may only follow an abort in the cycle before it
+    if (scatter_ar && offset + 1 < first_read)
+      note(h, format("abort %+ld cycles from the last beat: scatter read presented %ld cycles after it", offset,
+                     read_at - offset));
+    if (offset + 1 == first_read && !scatter_ar)
+      progress("  abort one cycle before the first scatter read: that read was withheld");
+    if (f.data_aws || f.meta_aws)
+      note(h, format("abort %+ld cycles from the last beat of the count pass: %llu writes issued", offset,
+                     (unsigned long long)(f.data_aws + f.meta_aws)));
+    line += format(" %+ld:%s/%llu", offset, scatter_ar ? "read" : "none",
+                   (unsigned long long)(f.irq_rise - f.abort_handshake));
+  }
+  progress(format("scatter read and cycles from abort to irq_o, by abort offset from the last beat:%s", line.c_str()));
+  progress(format("[%llu] the scatter pass starts in one of the %ld cycles after the last beat swept above, so one "
+                  "abort met its first cycle",
+                  (unsigned long long)h.cycle(), first_read));
+  report_findings();
+}
+
+// Abort meeting a page push
+
+// A job with four 4 KB pages waits for a fifth on an empty ring, or behind an
+// 8 KB head page. A planned PAGE_PUSH_LO, or a PAGE_DISCARD of the 8 KB page,
+// then puts a usable page at the head, and ABORT follows 1 to 32 cycles after
+// its handshake. The job may take that page or leave it, and PAGE_COUNT after
+// the completion says which.
+struct PushTrial {
+  long offset = 0;
+  bool taken = false;
+  bool written = false;
+};
+
+PushTrial push_trial(Kit& kit, bool discard, long delay, unsigned lag) {
+  Harness& h = kit.h;
+  fixed_fabric(h);
+  while (kit.ring.queued()) kit.ring.discard_head();
+  const char* how = discard ? "discard" : "push";
+  JobCase a = kit.prepare(kit.job(2000, LHJ_TUPLE_8, 5, LHJ_PAGE_4K),
+                          format("abort %ld cycles after the %s that ends a page wait", delay, how));
+  if (a.expected.pages_needed <= 5) throw TestFailure("test setup: the job fits in five pages");
+  for (int i = 0; i < 4; ++i) kit.ring.push_new(LHJ_PAGE_4K);
+
+  // The page that ends the wait is in the mirror from the start, and the 8 KB page never is
+  lhj::RingPage odd{};
+  lhj::RingPage page{};
+  if (discard) {
+    odd = kit.ring.push_new(LHJ_PAGE_8K);
+    page = kit.ring.push_new(LHJ_PAGE_4K);
+    kit.ring.forget(odd);
+  } else {
+    page = kit.ring.reserve(LHJ_PAGE_4K);
+    kit.ring.record(page);
+  }
+
+  // Place the abort against the handshake that ends the wait
+  size_t release = 0;
+  uint64_t ended = 0;
+  Plan plan;
+  plan.point = running;
+  plan.wait = [&](Probe& probe) {
+    wait_stalled(kit, probe, discard ? "behind an 8K page" : "on an empty ring");
+    const uint32_t status = h.read_reg(LHJ_REG_STATUS);
+    const unsigned count = kit.ring.count();
+    if (!(status & LHJ_STATUS_BUSY) || bool(status & LHJ_STATUS_PAGE_WAIT) != discard || count != (discard ? 2u : 0u))
+      throw TestFailure(format("test setup: the job waits with STATUS %s and PAGE_COUNT %u", hex(status).c_str(),
+                               count));
+    const uint64_t now = h.cycle();
+    if (discard) {
+      release = probe.plan(LHJ_REG_PAGE_DISCARD, 1, now + 8);
+    } else {
+      probe.plan(LHJ_REG_PAGE_PUSH_HI, LHJ_PAGE_PUSH_HI(page.addr), now + 2);
+      release = probe.plan(LHJ_REG_PAGE_PUSH_LO, LHJ_PAGE_PUSH_LO(page.addr, page.size_code), now + 8);
+    }
+    probe.plan_abort(now + 8 + lag + uint64_t(delay), kAbort);
+    probe.extra = [&](const Flow&, uint64_t) {
+      if (!ended && probe.write(release).accepted) ended = probe.write(release).handshake;
+    };
+  };
+  const Flow f = run_abort(kit, a, nullptr, plan);
+  PushTrial t;
+  t.offset = long(f.abort_handshake) - long(ended);
+  for (const WriteRecord& w : h.hbm.writes())
+    if (w.addr >= page.addr && w.addr < page.addr + 4096) t.written = true;
+  t.taken = kit.ring.count() == 0;
+  if (!ended || t.offset < 1 || t.offset > 32)
+    throw TestFailure(format("test setup: abort %ld cycles after the %s handshake", t.offset, how));
+  expect_reg(h, LHJ_REG_STATUS, LHJ_STATUS_BUSY | LHJ_STATUS_PAGE_WAIT, 0, "STATUS after the abort");
+  return t;
+}
+
+void test_paged_abort_push(Harness& h) {
+  Kit kit(h);
+  expect_build(kit);
+  const unsigned lag = write_lag(h);
+  for (const bool discard : {false, true}) {
+    std::vector<long> delays;
+    if (discard)
+      delays = {1, 2, 4, 8, 16, 24, 32};
+    else
+      for (long delay = 1; delay <= 32; ++delay) delays.push_back(delay);
+    std::string line;
+    unsigned taken = 0, written = 0, trials = 0;
+    for (long delay : delays) {
+      const PushTrial t = push_trial(kit, discard, delay, lag);
+      line += format(" %ld:%s", t.offset, t.written ? "written" : t.taken ? "taken" : "left");
+      taken += t.taken;
+      written += t.written;
+      if (++trials % 8 == 0) kit.run_clean("clean job after aborts that met a page push");
+    }
+    progress(format("page after an abort by cycles from the %s handshake:%s", discard ? "PAGE_DISCARD" : "PAGE_PUSH_LO",
+                    line.c_str()));
+    progress(format("[%llu] %zu aborts within 32 cycles of the %s that ended the wait: page taken %u times, written %u "
+                    "times",
+                    (unsigned long long)h.cycle(), delays.size(), discard ? "discard" : "push", taken, written));
+  }
+  kit.run_clean("clean job after the aborts that met a page push");
+  report_findings();
+}
+
 const RegisterTests registration{
     {"abort_phases", "ABORT in the count pass, prefix, scatter, drain, settle and metadata", test_abort_phases},
     {"abort_fetch", "ABORT swept over the fetch and validation of a job", test_abort_fetch},
@@ -873,6 +1457,8 @@ const RegisterTests registration{
     {"abort_meet_error", "ABORT in the cycle of a read or write error response", test_abort_meet_error},
     {"abort_after_error", "ABORT while a job ends after a read or write error", test_abort_after_error},
     {"abort_meet_post", "ABORT in the cycle of the completion post", test_abort_meet_post},
+    {"abort_phase_start", "ABORT swept over the start of the scatter pass", test_abort_phase_start},
+    {"abort_oldest_last", "ABORT and an error with the oldest read burst returned last", test_abort_oldest_last},
     {"paged_abort_phases", "paged build: ABORT in the pass, drain, directory and page waits", test_paged_abort_phases},
     {"paged_abort_fetch", "paged build: ABORT swept over the fetch and validation", test_abort_fetch},
     {"paged_abort_invalid", "paged build: ABORT during the fetch of invalid descriptors", test_abort_invalid},
@@ -882,6 +1468,8 @@ const RegisterTests registration{
     {"paged_abort_after_error", "paged build: ABORT while a job ends after a read or write error",
      test_abort_after_error},
     {"paged_abort_meet_post", "paged build: ABORT in the cycle of the completion post", test_abort_meet_post},
+    {"paged_abort_push", "paged build: ABORT within 32 cycles of a push or discard that ends a page wait",
+     test_paged_abort_push},
 };
 
 }  // namespace
