@@ -105,6 +105,10 @@ misses the target.
      - Paged rate with the window of ``paged_zipf``
      - the job of ``paged_zipf`` with the hash constants 0x715584689c7fb499 and 0xfdd649f24780a6b1, which put 50% and 55% of the key weight in one fill bank if the bank is ``p % 8``
      - at least 2.0 tuples per cycle for each
+   * - ``uc2_zipf_bank``
+     - Scatter rate with the window of ``uc1``. The counting pass rate, from the first AR handshake to the last R handshake of the first pass, is printed without a target.
+     - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20 with the two constants of ``paged_zipf_bank``, one job each
+     - at least 2.0 tuples per cycle for each
    * - ``offsets_4096``
      - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset five cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
      - 262,144 uniform tuples, 4,096 partitions (512 lines)
@@ -185,6 +189,9 @@ figure.
    * - ``zipf_bank_sweep``, ``paged_zipf_bank_sweep``
      - Zipf 1.0 at 1,024 partitions over 16 hash constants and 4 shifts on each build
      - use case 2, use case 4
+   * - ``uc2_zipf_bank``
+     - scatter and counting pass rates of hash-mode Zipf 1.0 jobs whose hot partitions share their three low bits
+     - use case 2, review case B1
    * - ``uc2_single``
      - 30,000 tuples with every key in one partition, at 2, 1,024 and 4,096 partitions, for the last partition and a random one
      - use case 2
