@@ -77,6 +77,10 @@ misses the target.
      - Scatter rate with the window of ``uc1``
      - 262,144 8-byte tuples with Zipf 1.0 keys over 1,024 ranks, rank k in radix partition k - 1
      - at least 2.0 tuples per cycle
+   * - ``fold_zipf_step9``
+     - Scatter rate with the window of ``uc1``
+     - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20 with the constants 0xcd5359aa4090327d and 0x33ed07ab03f0548b. Their partition step of 9 puts 54% of the tuples in one bank under the folded bank map and 22% under ``p % 8``.
+     - at least 2.0 tuples per cycle for each
    * - ``uc3``
      - Share of written bytes in full aligned bursts. Every byte written with a strobe during the job counts, output and metadata alike. A burst is full when it has two beats, starts on a 64-byte boundary and sets all 64 strobes.
      - 262,144 uniform 8-byte tuples, 1,024 partitions
@@ -316,6 +320,9 @@ The remaining tests of the list cover the functional corners.
    * - ``paged_full_pages``
      - paged build, every page size and tuple size. Partitions of exactly two full pages of tuples, one tuple fewer, one tuple more and a single tuple sit beside four empty partitions, in a random order, so that a chain can end on a full page. The directory counts and page counts must match the model.
      - tuple counts derived from the page count
+   * - ``fold_neighbours``, ``fold_consecutive``
+     - partitions p and p + 1 that share a bank under the folded bank map, each with a held head or a partial tail, at 6 to 12 bits, and 4,096 partitions with consecutive radix keys starting at partitions 0, 2 and 5, with the scatter rate printed
+     - bank map
    * - ``slot7``, ``slot6_16b``
      - two lanes of one partition crossing a line end
      - R1
