@@ -16,6 +16,29 @@ the top-level list (``dv/tests/tests.txt``), the paged list
 (``dv/tests/paged_tests.txt``) and the fill unit list
 (``dv/tests/fill_tests.txt``).
 
+Two later changes were reviewed the same way by reviewers who had no part in
+them. The first split the paged page state into a lines array and a chains array
+fed by a take queue, and derives the directory's tuple count. Its case P1 is a
+fault of the documents. A chain whose last page is exactly full or one tuple
+past full at every page size and tuple size, a page count at its width (2^32 - 1
+tuples of 64 bytes in 4 KB pages need fewer than 2^27 pages, and the derived
+count is exact modulo 2^32), two takes of one partition, back-to-back count
+reads, a take that meets the directory walk, an abort or a new job with takes
+queued, an empty ring with the take queue full and back-to-back jobs of other
+tuple and page sizes were worked through and found sound. Runs of
+``paged_close_burst``, ``paged_lines_held``, ``paged_abort_phases``,
+``paged_write_error``, ``paged_full_pages``, ``paged_random`` and
+``paged_backpressure`` with a temporary monitor never filled the take queue and
+never met a clear with a take queued, so those two cases rest on the reasoning
+alone. The second change made the fold of the partition bits the bank of fill
+and of the counters in both builds. Its cases F1 to F3 follow. Partition bits 1
+to 12, the drain walk and its find-first, a tail of p merged with the held head
+of p + 1 in the same bank or in another, the prefix walk, the cursor lookup of a
+held head, the counter bank and fill bank of one partition, the paged chains on
+the job's partition numbers and the fold on its timing paths were worked through
+and found sound. The paged build with both changes met the clock in
+``make synth`` with 154.9 ps to spare.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 12 28 15
@@ -125,3 +148,23 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - protocol violation
      - The interface now allows a request to be newly presented in the cycle after the handshake and forbids one from the second cycle, in which BVALID of the write is first asserted. The abort stays registered, so no path leads from the AXI4-Lite ports into the request logic of rd and flush. Gating the valids with ``abort_i`` instead was tried and made an abort two cycles before the post turn a clean job into ``ABORTED``. The Errors section was corrected the same way for an error response, where the checker already allowed a request in the cycle of the response.
      - top ``abort_fetch``, ``abort_phases``; paged ``paged_abort_fetch``
+   * - P1
+     - The paged paragraph of the microarchitecture says that the tuple counts of the directory are kept in the page state, and its page state section says that the count is not stored. A testbench or model written from the first sentence expects a 32-bit count per partition.
+     - wrong specification
+     - The paragraph should say that the directory's tuple count is derived from the page count and the tuples of the last page. This is a change of the documents only.
+     - paged ``paged_full_pages``
+   * - F1
+     - 16 partitions. Partition 8 sits in bank 1 under the fold. The microarchitecture says that a partition owns ``rows >> max(0, bits - 3)`` consecutive rows starting at its row ``p / 8``, which puts partition 8 in rows 1 to 256 of bank 1, over rows 0 to 255 of partition 1. The RTL places it in rows 256 to 511.
+     - wrong specification
+     - The ring of p starts at row ``(p / 8) * (rows >> max(0, bits - 3))``. This is a change of the documents only.
+     - top ``sweep_bits``, ``fold_neighbours``
+   * - F2
+     - Contiguous build, 65,536 Zipf 1.0 keys hashed at shift 20 into 1,024 partitions with the constant 0xcd5359aa4090327d, whose partition step is 9. The fold of 9 is zero, so the hot partitions 0, 9, 18 and so on share one bank, which takes 53.6% of the tuples against 21.8% under ``p % 8``. On the Verilator testbench the scatter pass ran at 1.660 tuples per cycle with the fold and at 3.431 without it. Steps of 65 and 513 behave the same way. The paged build has had this map since its renumbering, and a run of ``paged_zipf_bank`` with this constant in place of its own, which is not in the lists, gave 1.695 tuples per cycle before the fold change.
+     - target missed
+     - None in this change. Any bank map that is linear in the partition bits has such steps. The skewed keys section should name them beside its share of 0.08% of the constants, and the test stays listed as known.
+     - top ``fold_zipf_step9`` (known)
+   * - F3
+     - Radix job with 4,096 partitions and 65,536 consecutive keys. The scatter pass ran at 2.129 tuples per cycle from partitions 0, 2 and 5 alike, with the fold and without it. The likely cause is that every partition completes its one buffer in the same round of 4,096 tuples, while flush takes 0.5 lines per cycle. The fold splits 98 of each 1,024 beats over cycles when the keys start off a multiple of 4, which did not change the rate.
+     - weakness, no target
+     - None needed for the fold, because the rate is the same under ``p % 8``. No use case has this input.
+     - top ``fold_consecutive``
