@@ -22,6 +22,29 @@ the top-level list (``dv/tests/tests.txt``), the paged list
 (``dv/tests/paged_tests.txt``) and the fill unit list
 (``dv/tests/fill_tests.txt``).
 
+Two later changes were reviewed the same way by reviewers who had no part in
+them. The first split the paged page state into a lines array and a chains array
+fed by a take queue, and derives the directory's tuple count. Its case P1 is a
+fault of the documents. A chain whose last page is exactly full or one tuple
+past full at every page size and tuple size, a page count at its width (2^32 - 1
+tuples of 64 bytes in 4 KB pages need fewer than 2^27 pages, and the derived
+count is exact modulo 2^32), two takes of one partition, back-to-back count
+reads, a take that meets the directory walk, an abort or a new job with takes
+queued, an empty ring with the take queue full and back-to-back jobs of other
+tuple and page sizes were worked through and found sound. Runs of
+``paged_close_burst``, ``paged_lines_held``, ``paged_abort_phases``,
+``paged_write_error``, ``paged_full_pages``, ``paged_random`` and
+``paged_backpressure`` with a temporary monitor never filled the take queue and
+never met a clear with a take queued, so those two cases rest on the reasoning
+alone. The second change made the fold of the partition bits the bank of fill
+and of the counters in both builds. Its cases F1 to F3 follow. Partition bits 1
+to 12, the drain walk and its find-first, a tail of p merged with the held head
+of p + 1 in the same bank or in another, the prefix walk, the cursor lookup of a
+held head, the counter bank and fill bank of one partition, the paged chains on
+the job's partition numbers and the fold on its timing paths were worked through
+and found sound. The paged build with both changes met the clock in
+``make synth`` with 154.9 ps to spare.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 12 28 15
@@ -134,7 +157,7 @@ the top-level list (``dv/tests/tests.txt``), the paged list
    * - B1
      - Contiguous build, 65,536 Zipf 1.0 keys hashed at shift 20 into 1,024 partitions with the constant 0x715584689c7fb499. The hot partitions agree in their three low bits, so under ``p % 8`` one fill bank took 50% of the tuples and the scatter pass ran at 1.713 tuples per cycle. The counting pass ran at 2.074 for the same reason in the counter banks.
      - target missed
-     - Fill and the counters place partition p in bank ``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]``, row ``p / 8``, in both builds. The scatter pass of the same job runs at 2.720 and the counting pass at 3.354.
+     - Fill and the counters place partition p in bank ``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]`` in both builds, the counters in row ``p / 8`` and the fill ring from row ``(p / 8) * (rows >> max(0, bits - 3))``. The scatter pass of the same job runs at 2.720 and the counting pass at 3.354.
      - top ``uc2_zipf_bank``, ``zipf_bank_sweep``; fill ``rate_stride``
    * - B2
      - Fold applied in dispatch alone, 16 partitions. Partition 9 lives in bank 0 and partition 8 in bank 1, both in row 1. The drain walk took the held and non-empty bits of partition p from bank ``p % 8``, so it issued the head and partial line of partition 8 as those of partition 9 and read the wrong fill state for both.
@@ -156,3 +179,23 @@ the top-level list (``dv/tests/tests.txt``), the paged list
      - target missed
      - The renumbering is removed, and every unit of the paged build works on the job's partition numbers. The two-entry queue ahead of fill stays.
      - paged ``paged_zipf_bank``, ``paged_chains``
+   * - P1
+     - The paged paragraph of the microarchitecture says that the tuple counts of the directory are kept in the page state, and its page state section says that the count is not stored. A testbench or model written from the first sentence expects a 32-bit count per partition.
+     - wrong specification
+     - The paragraph now says that the directory's tuple count is derived from the page count and the tuples of the last page. This is a change of the documents only.
+     - paged ``paged_full_pages``
+   * - F1
+     - 16 partitions. Partition 8 sits in bank 1 under the fold. The microarchitecture says that a partition owns ``rows >> max(0, bits - 3)`` consecutive rows starting at its row ``p / 8``, which puts partition 8 in rows 1 to 256 of bank 1, over rows 0 to 255 of partition 1. The RTL places it in rows 256 to 511.
+     - wrong specification
+     - The ring of p starts at row ``(p / 8) * (rows >> max(0, bits - 3))``. This is a change of the documents only.
+     - top ``sweep_bits``, ``fold_neighbours``
+   * - F2
+     - Contiguous build, 65,536 Zipf 1.0 keys hashed at shift 20 into 1,024 partitions with the constant 0xcd5359aa4090327d, whose partition step is 9. The fold of 9 is zero, so the hot partitions 0, 9, 18 and so on share one bank, which takes 53.6% of the tuples against 21.8% under ``p % 8``. On the Verilator testbench the scatter pass ran at 1.660 tuples per cycle with the fold and at 3.431 without it. Steps of 65 and 513 behave the same way. The paged build has had this map since its renumbering, and a run of ``paged_zipf_bank`` with this constant in place of its own, which is not in the lists, gave 1.695 tuples per cycle before the fold change.
+     - target missed
+     - None in this change. Any bank map that is linear in the partition bits has such steps. The microarchitecture names them beside its share of 0.08% of the constants, and the test stays listed as known.
+     - top ``fold_zipf_step9`` (known)
+   * - F3
+     - Radix job with 4,096 partitions and 65,536 consecutive keys. The scatter pass ran at 2.129 tuples per cycle from partitions 0, 2 and 5 alike, with the fold and without it. The likely cause is that every partition completes its one buffer in the same round of 4,096 tuples, while flush takes 0.5 lines per cycle. The fold splits 98 of each 1,024 beats over cycles when the keys start off a multiple of 4, which did not change the rate.
+     - weakness, no target
+     - None needed for the fold, because the rate is the same under ``p % 8``. No use case has this input.
+     - top ``fold_consecutive``

@@ -198,7 +198,8 @@ contiguous build.
 
 In the paged build ``lhj_hist`` holds the free-page ring and the page state of
 every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The
-tuple counts of the directory are kept in the page state. The partitioned beats
+tuple counts of the directory are derived from the page state, as its section
+below describes. The partitioned beats
 of the scatter pass reach fill through a two-entry queue in ``lhj_hist``. Every
 unit of both builds works on the job's partition numbers. Page headers and the
 directory are written by ``lhj_meta_page``, which takes the place of
@@ -246,9 +247,10 @@ have taken a page in this job, and a row without it is stale.
 ``lhj_fill`` keeps 2^PARTITION_BITS_MAX line buffers of 64 bytes in eight banks
 of ``2^PARTITION_BITS_MAX / 8`` rows. Partition p lives in bank
 ``p[2:0] ^ p[5:3] ^ p[8:6] ^ p[11:9]`` and owns the
-``rows >> max(0, bits - 3)`` consecutive rows that start at its row ``p / 8``,
-which it uses as a ring. Each bank and row still name exactly one partition,
-and the eight partitions of one row fill the eight banks. Each bank
+``rows >> max(0, bits - 3)`` consecutive rows that start at row
+``(p / 8) * (rows >> max(0, bits - 3))``, which it uses as a ring. Each bank
+and row still name exactly one partition, and the eight partitions that share
+their upper bits fill the eight banks. Each bank
 is eight 64-bit one-port columns with a row address each. Lanes go into the queue
 of their bank. A bank reads the fill state of its head entry, writes the slots,
 writes the state back and, when a line completes, marks the buffer pending and
@@ -390,6 +392,13 @@ for 1.9% of the constants under ``p % 8`` and for 0.08% under the fold. These
 shares were computed from the hash alone, not simulated. Three constants whose
 busiest bank took 50% to 55% under ``p % 8`` were simulated, and they ran at
 1.67 to 1.77 tuples per cycle before the fold and 2.78 to 3.47 after it.
+
+The fold has bad constants of its own, as any bank map that is linear in the
+partition bits does. When the hot partitions of a job lie a fixed step apart
+and that step folds to zero (9, 65 or 513, for example), they share one bank.
+The constant 0xcd5359aa4090327d at shift 20 does that to a Zipf 1.0 job at
+1,024 partitions, and its scatter pass runs at 1.66 tuples per cycle
+(``fold_zipf_step9``, listed as a known failure).
 
 The contiguous build shows the same skew in both passes. ``uc2_zipf_bank`` hashes
 65,536 Zipf 1.0 keys at shift 20 into 1,024 partitions with two constants that
