@@ -13,8 +13,8 @@ cover it. Its outcomes for an abort that meets an error response, a descriptor
 that fails validation, a full completion queue, the metadata writes, a second
 ``ABORT`` and a reset were worked through and found sound. The change that made
 the fold of the partition bits the bank map of fill and of the counters in both
-builds was reviewed the same way, and its cases B1 to B5 carry the fix that the
-design now has. The faults of B2 to B4 were each planted in a copy of the RTL and
+builds carries its designers' own cases B1 to B5, worked while the change was
+made, with the fix that the design now has. The faults of B2 to B4 were each planted in a copy of the RTL and
 failed the tests named for them. Its outcomes for partition bits below 3, the clear walk, the ring
 of a partition within its bank and a held head that reads the cursor of the
 partition before it were worked through and found sound. Test names refer to
@@ -44,6 +44,11 @@ held head, the counter bank and fill bank of one partition, the paged chains on
 the job's partition numbers and the fold on its timing paths were worked through
 and found sound. The paged build with both changes met the clock in
 ``make synth`` with 154.9 ps to spare.
+
+The cases T1 and T2 are faults of the interface that directed tests found after
+the reviews, where the tests written from the interface disagreed with the
+block. In both the block was kept and the interface was corrected, for the
+reasons the rows give.
 
 .. list-table::
    :header-rows: 1
@@ -199,3 +204,13 @@ and found sound. The paged build with both changes met the clock in
      - weakness, no target
      - None needed for the fold, because the rate is the same under ``p % 8``. No use case has this input.
      - top ``fold_consecutive``
+   * - T1
+     - Reset released, with a write and a read of one staging word presented in the cycle ``rst_ni`` rises. The interface said that the block leaves reset at the second rising edge after the rise and that RREADY and BREADY are high whenever the block is out of reset, so a testbench expected RREADY, BREADY and the AXI4-Lite handshakes in the third cycle. The block gives them in the fourth, because its ready outputs are registered and are first loaded at the third edge.
+     - wrong specification
+     - The interface now says that the ready outputs rise at the third rising edge after ``rst_ni`` rises and that the AXI4-Lite port accepts from that edge. The block is kept, so that every ready output comes from a flip-flop and the synchronized reset feeds no port logic as data. The checker of every test holds every output quiet for exactly those three cycles.
+     - top ``reset_window``; paged ``reset_window``
+   * - T2
+     - A full ring, and a ``SUBMIT`` whose handshake is in the cycle in which the engine takes a descriptor. The interface dropped a submit "in the cycle the engine takes a descriptor", but placed by its handshake, as the C2 fix places every write, the dropped submit is the one a cycle earlier, and a submit in the take cycle is accepted.
+     - wrong specification
+     - The row now gives the offset by the handshake. This is a change of the documents only.
+     - top ``meet_submit_take``, ``enable_clear_take`` (which locates the take through the ``ABORT`` rows)
