@@ -81,7 +81,8 @@ def proof_command(proof, build_dir):
     if config.endswith(".eqy"):
         source_dir = os.path.join(build_dir, name + "_src")
         error = prepare_mutant(task, source_dir)
-        return ["eqy", "-f", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
+        # Run the partitions one at a time, because eqy otherwise starts them all at once
+        return ["eqy", "-f", "-j", "1", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
     command = ["sby", "-f", "-d", work_dir, config]
     if task:
         command.append(task)
