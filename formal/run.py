@@ -39,6 +39,8 @@ PROOFS = [
     ("fill_bank_words", "formal/lhj_fill_bank.sby", "words"),
     ("fill_drain_order", "formal/lhj_fill_drain.sby", "order"),
     ("fill_drain_complete", "formal/lhj_fill_drain.sby", "complete"),
+    ("mutant_m36_equiv", "formal/lhj_fill_drain_equiv.eqy", "M36"),
+    ("mutant_m37_equiv", "formal/lhj_fill_drain_equiv.eqy", "M37"),
     ("fill_readout", "formal/lhj_fill_readout.sby", None),
     ("meta_page_close_bound", "formal/lhj_meta_page.sby", "bound"),
     ("meta_page_close_reach", "formal/lhj_meta_page.sby", "reach"),
