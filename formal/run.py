@@ -39,6 +39,8 @@ PROOFS = [
     ("fill_bank_words", "formal/lhj_fill_bank.sby", "words"),
     ("fill_drain_order", "formal/lhj_fill_drain.sby", "order"),
     ("fill_drain_complete", "formal/lhj_fill_drain.sby", "complete"),
+    ("mutant_m36_equiv", "formal/lhj_fill_drain_equiv.eqy", "M36"),
+    ("mutant_m37_equiv", "formal/lhj_fill_drain_equiv.eqy", "M37"),
     ("fill_readout", "formal/lhj_fill_readout.sby", None),
     ("meta_page_close_bound", "formal/lhj_meta_page.sby", "bound"),
     ("meta_page_close_reach", "formal/lhj_meta_page.sby", "reach"),
@@ -81,7 +83,8 @@ def proof_command(proof, build_dir):
     if config.endswith(".eqy"):
         source_dir = os.path.join(build_dir, name + "_src")
         error = prepare_mutant(task, source_dir)
-        return ["eqy", "-f", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
+        # Run the partitions one at a time, because eqy otherwise starts them all at once
+        return ["eqy", "-f", "-j", "1", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
     command = ["sby", "-f", "-d", work_dir, config]
     if task:
         command.append(task)
