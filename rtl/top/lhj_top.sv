@@ -119,8 +119,8 @@ module lhj_top
   logic hist_part_ready;
   logic fill_part_ready;
   logic to_hist;
-  logic spread_valid;
-  part_beat_t spread_beat;
+  logic paged_fill_valid;
+  part_beat_t paged_fill_beat;
   logic fill_part_valid;
   part_beat_t fill_part;
   logic slot_init_valid;
@@ -272,8 +272,8 @@ module lhj_top
   // Steer partitioned beats to the counters or to fill, through hist in the paged build
   assign to_hist = (BUILD == BUILD_PAGED) || (phase == PHASE_HIST);
   assign part_ready = to_hist ? hist_part_ready : fill_part_ready;
-  assign fill_part_valid = (BUILD == BUILD_PAGED) ? spread_valid : (part_valid && !to_hist);
-  assign fill_part = (BUILD == BUILD_PAGED) ? spread_beat : part_beat;
+  assign fill_part_valid = (BUILD == BUILD_PAGED) ? paged_fill_valid : (part_valid && !to_hist);
+  assign fill_part = (BUILD == BUILD_PAGED) ? paged_fill_beat : part_beat;
 
   lhj_hist #(
       .BUILD             (BUILD),
@@ -292,9 +292,9 @@ module lhj_top
       .part_valid_i     (part_valid && to_hist),
       .part_ready_o     (hist_part_ready),
       .part_i           (part_beat),
-      .spread_valid_o   (spread_valid),
-      .spread_ready_i   (fill_part_ready),
-      .spread_o         (spread_beat),
+      .fill_beat_valid_o(paged_fill_valid),
+      .fill_beat_ready_i(fill_part_ready),
+      .fill_beat_o      (paged_fill_beat),
       .slot_init_valid_o(slot_init_valid),
       .slot_init_ready_i(slot_init_ready),
       .slot_init_o      (slot_init),

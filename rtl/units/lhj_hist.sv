@@ -30,9 +30,9 @@ module lhj_hist
     input  part_beat_t part_i,
 
     // Beats to fill, paged build
-    output logic       spread_valid_o,
-    input  logic       spread_ready_i,
-    output part_beat_t spread_o,
+    output logic       fill_beat_valid_o,
+    input  logic       fill_beat_ready_i,
+    output part_beat_t fill_beat_o,
 
     // First fill slots to fill
     output logic       slot_init_valid_o,
@@ -270,8 +270,8 @@ module lhj_hist
     end
 
     // Tie off the page ports
-    assign spread_valid_o = 1'b0;
-    assign spread_o = '0;
+    assign fill_beat_valid_o = 1'b0;
+    assign fill_beat_o = '0;
     assign state_req_ready_o = 1'b1;
     assign state_rsp_valid_o = 1'b0;
     assign state_rsp_o = '0;
@@ -284,7 +284,7 @@ module lhj_hist
     assign page_mismatch_o = 1'b0;
 
     logic unused_page_inputs;
-    assign unused_page_inputs = ^{spread_ready_i, state_req_valid_i, state_req_part_i,
+    assign unused_page_inputs = ^{fill_beat_ready_i, state_req_valid_i, state_req_part_i,
                                   state_rsp_ready_i, close_ready_i, page_push_i, page_push_page_i,
                                   page_discard_i};
 
@@ -298,13 +298,13 @@ module lhj_hist
     `LHJ_ASSERT(RowsNeeded_A, clearing_q |-> 32'(last_part) < (1 << PARTITION_BITS_MAX))
     `LHJ_ASSERT(OneCursorBank_A, phase_i != PHASE_HIST |-> $onehot0(bank_base_valid))
   end else begin : gen_paged
-    localparam int unsigned SPREAD_DEPTH = 2;
-    localparam int unsigned SPREAD_COUNT_W = $clog2(SPREAD_DEPTH + 1);
+    localparam int unsigned FILL_QUEUE_DEPTH = 2;
+    localparam int unsigned FILL_QUEUE_COUNT_W = $clog2(FILL_QUEUE_DEPTH + 1);
 
     // Free-page ring, page chains and closed pages
     logic ring_take;
     logic page_idle;
-    logic [SPREAD_COUNT_W-1:0] spread_count;
+    logic [FILL_QUEUE_COUNT_W-1:0] fill_queue_count;
 
     // Pulse the clear a cycle after it starts, because the chains forget every page at once
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,18 +320,18 @@ module lhj_hist
     // Queue the beats of the pass into fill
     lhj_fifo #(
         .data_t(part_beat_t),
-        .DEPTH (SPREAD_DEPTH)
-    ) u_spread (
+        .DEPTH (FILL_QUEUE_DEPTH)
+    ) u_fill_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (abort_i),
         .in_valid_i (part_valid_i),
         .in_ready_o (part_ready_o),
         .in_data_i  (part_i),
-        .out_valid_o(spread_valid_o),
-        .out_ready_i(spread_ready_i),
-        .out_data_o (spread_o),
-        .count_o    (spread_count)
+        .out_valid_o(fill_beat_valid_o),
+        .out_ready_i(fill_beat_ready_i),
+        .out_data_o (fill_beat_o),
+        .count_o    (fill_queue_count)
     );
 
     lhj_hist_page_ring u_ring (
@@ -393,7 +393,7 @@ module lhj_hist
     assign unused_count_inputs = ^{slot_init_ready_i, meta_req_valid_i, meta_req_part_i,
                                    meta_rsp_ready_i};
 
-    assign units_idle = page_idle && (spread_count == '0);
+    assign units_idle = page_idle && (fill_queue_count == '0);
 
     `LHJ_ASSERT(OnlyInScatter_A, part_valid_i |-> phase_i inside {PHASE_SCATTER, PHASE_ABORT})
     `LHJ_ASSERT(NoOffsetRequest_A, !meta_req_valid_i)
