@@ -68,9 +68,10 @@ def run_mutant(row, options):
 
     # A row that names a list of its own runs that list alone, and every test
     # in it must fail
-    own_list = row["test"] not in ("", Path(options.test_list).name)
+    lists = [name.strip() for name in row["test"].split(",") if name.strip()]
+    own_list = bool(lists) and Path(options.test_list).name not in lists
     if own_list:
-        targets = [(options.binary_target, Path(options.test_list).parent / row["test"])]
+        targets = [(options.binary_target, Path(options.test_list).parent / name) for name in lists]
     else:
         targets = [(options.binary_target, Path(options.test_list))]
         if row["unit"] == "fill":
@@ -80,6 +81,8 @@ def run_mutant(row, options):
 
     killers = []
     for binary_target, test_list in targets:
+        if not (ROOT / test_list).is_file():
+            return row["id"], "list missing", str(test_list)
         build = subprocess.run(["make", "-C", str(work), "-f", str(ROOT / "Makefile"), binary_target],
                                capture_output=True, text=True)
         if build.returncode != 0:
@@ -139,7 +142,7 @@ def main():
     print(f"mutants: outcomes written to {report.relative_to(ROOT)}")
 
     survivors = [m for m, outcome in results.items() if outcome == "survived" and m not in waived]
-    unusable = [m for m, outcome in results.items() if outcome in ("line gone", "does not build")]
+    unusable = [m for m, outcome in results.items() if outcome in ("line gone", "does not build", "list missing")]
     killed = sum(1 for outcome in results.values() if outcome == "killed")
     print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
           f"{len(unusable)} unusable ({', '.join(sorted(unusable)) or 'none'})")
