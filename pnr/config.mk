@@ -1,7 +1,7 @@
 # Lomma-HJP layout settings
 
-# The make rule sets PNR_NETLIST to the synthesized netlist of one build and
-# PNR_SOURCE_DIR to the top of the repository.
+# The make rule sets PNR_NETLIST to the synthesized netlist of one build,
+# PNR_BUILD to its name and PNR_SOURCE_DIR to the top of the repository.
 export PLATFORM = asap7
 export DESIGN_NAME = lhj_top
 export DESIGN_NICKNAME = lhj_top
@@ -22,11 +22,25 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 45
+# The macro columns and their channels set the core width, and the paged
+# build has 82 more register files than the contiguous one, so each build has
+# its own utilization. The make rule sets PNR_BUILD.
+PNR_UTILIZATION_contiguous = 35
+PNR_UTILIZATION_paged = 30
+export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_BUILD))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.62
-export MACRO_PLACE_HALO = 5 5
+export PLACE_DENSITY = 0.60
+
+# Macros
+# The macros are placed by pnr/macro_place.tcl, which leaves nothing for the
+# automatic placer, and the supply check runs once the grid is built.
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/pnr/macro_place.tcl
+export POST_PDN_TCL = $(PNR_SOURCE_DIR)/pnr/pdn_check.tcl
+
+# Floorplan timing
+export PRE_FLOORPLAN_TCL = $(PNR_SOURCE_DIR)/pnr/floorplan_pre.tcl
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
