@@ -8,7 +8,7 @@ TOOL_COMMANDS += laypnr eqcheck
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_SOURCE_DIR=$(CURDIR) \
+  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_BUILD=$* PNR_SOURCE_DIR=$(CURDIR) \
   POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
 
 # Equivalence reference
