@@ -20,7 +20,7 @@ set macro_groups {
 }
 
 # Tallest block and least corridor between blocks, in microns
-set block_height_max 190.0
+set block_height_max 100.0
 set corridor_min 12.0
 
 # Share of the M5 tracks in a channel that the pin wires of one edge may take
@@ -192,14 +192,21 @@ set placed 0
 foreach column $columns {
   set width [dict get [lindex $column 0] width]
 
-  # Spread the blocks of the column evenly over the core height
-  set used 0.0
-  foreach item $column {
-    set used [expr {$used + [dict get $item block_height]}]
+  # Stack the lower half of the blocks up from the bottom of the core and the
+  # rest down from the top, so that the middle of the core, where most wires
+  # cross the columns, is free of macros
+  set lower_count [expr {([llength $column] + 1) / 2}]
+  set upper_height 0.0
+  foreach item [lrange $column $lower_count end] {
+    set upper_height [expr {$upper_height + $corridor_min + [dict get $item block_height]}]
   }
-  set corridor [expr {($core_height - $used) / ([llength $column] + 1)}]
-  set y [expr {$core_y0 + $corridor}]
+  set y [expr {$core_y0 + $corridor_min}]
+  set block_index 0
   foreach item $column {
+    if {$block_index == $lower_count} {
+      set y [expr {$core_y0 + $core_height - $upper_height}]
+    }
+    incr block_index
     set height [dict get $item height]
     foreach pair [dict get $item pairs] {
       set left_x [snap $x]
@@ -215,7 +222,7 @@ foreach column $columns {
     }
     puts [format "macro placement: column %d, %s block of %d macros at x %.2f um" $column_index \
       [dict get $item group] [expr {2 * [llength [dict get $item pairs]]}] $x]
-    set y [expr {$y - 2 * $halo_y + $corridor}]
+    set y [expr {$y - 2 * $halo_y + $corridor_min}]
   }
   incr column_index
   if {$column_index < [llength $columns]} {

@@ -8,7 +8,7 @@
 # latency that the tree is expected to have. The layout replaces this ideal
 # latency with the propagated one after the tree.
 create_clock -name clk -period 2500 [get_ports clk_i]
-set_clock_latency 900 [get_clocks clk]
+set_clock_latency 600 [get_clocks clk]
 
 # Port clock
 # The register slices at the ports are clocked from the same source through a
@@ -19,11 +19,11 @@ set_clock_latency 900 [get_clocks clk]
 #
 # One latency has to serve both corners, while the tree is about twice as
 # slow at the slow corner as at the fast one. The value is the slow corner's
-# tree (850 ps at the flip-flops in the first layouts) and a little more,
-# so that inputs, which fan out widely, meet hold at both corners. Outputs
-# are then padded for hold at the fast corner, one short chain per port.
+# tree (589 to 606 ps in the contiguous layout), so that inputs, which fan out
+# widely, meet hold at both corners. Outputs are then padded for hold at the
+# fast corner, one short chain per port.
 create_clock -name clk_port -period 2500
-set_clock_latency -source 900 [get_clocks clk_port]
+set_clock_latency -source 600 [get_clocks clk_port]
 
 # Port groups
 set axil_inputs [get_ports {s_axil_*_i}]
