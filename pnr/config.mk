@@ -11,8 +11,27 @@ export SDC_FILE = $(PNR_SOURCE_DIR)/syn/lhj_top.sdc
 
 # SRAM macros
 PNR_MACROS = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PNR_REGFILE_LEF)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Register file abstract
+# The platform's fakeregfile_128x64 leaves M4 open between its pins and its
+# M4 supply stripes, which end 0.048 um inside the pin edge, level with half
+# of the pins. The router puts pin access shapes in that gap that break the
+# spacing to the stripe ends, so the layout reads a copy of the LEF whose M4
+# obstruction starts at the pin edge, as those of the other two macros do.
+# The copy only takes routing room away. It is written into the flow folder,
+# and rewritten only when it changes.
+PNR_REGFILE_LEF = $(WORK_HOME)/fakeregfile_128x64.lef
+PNR_REGFILE_OBS := $(shell mkdir -p $(WORK_HOME) && \
+  sed -e '/^  OBS/,/^  END/s/RECT 0\.1 0 8\.260 33\.600/RECT 0 0 8.360 33.600/' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(PNR_REGFILE_LEF).new && \
+  { cmp -s $(PNR_REGFILE_LEF).new $(PNR_REGFILE_LEF) || cp $(PNR_REGFILE_LEF).new $(PNR_REGFILE_LEF); } && \
+  grep -c 'RECT 0 0 8.360 33.600' $(PNR_REGFILE_LEF))
+ifneq ($(PNR_REGFILE_OBS),4)
+  $(error the M4 obstruction of the register file LEF was not widened)
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Timing corners
