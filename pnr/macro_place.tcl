@@ -9,18 +9,22 @@
 
 # Groups in placement order, from the left edge of the core
 # Each macro goes to the first group whose pattern matches its instance name.
+# The register files come first and the page chains, which are one-port
+# macros like the fill columns, lie next to those, so that each column holds
+# macros of one width.
 set macro_groups {
   {read_reorder u_rd.*}
-  {page_state u_hist.gen_paged.u_page.*}
+  {page_lines u_hist.gen_paged.u_page.u_lines.*}
   {page_ring u_hist.gen_paged.u_ring.*}
-  {hist_bank u_hist.*}
+  {hist_bank u_hist.gen_contiguous.*}
   {fill_state u_fill.*.u_state.*}
+  {page_chains u_hist.gen_paged.u_page.u_chains.*}
   {fill_column u_fill.*}
   {ring u_ctrl.*}
 }
 
 # Tallest block and least corridor between blocks, in microns
-set block_height_max 100.0
+set block_height_max 190.0
 set corridor_min 12.0
 
 # Share of the M5 tracks in a channel that the pin wires of one edge may take
@@ -192,21 +196,14 @@ set placed 0
 foreach column $columns {
   set width [dict get [lindex $column 0] width]
 
-  # Stack the lower half of the blocks up from the bottom of the core and the
-  # rest down from the top, so that the middle of the core, where most wires
-  # cross the columns, is free of macros
-  set lower_count [expr {([llength $column] + 1) / 2}]
-  set upper_height 0.0
-  foreach item [lrange $column $lower_count end] {
-    set upper_height [expr {$upper_height + $corridor_min + [dict get $item block_height]}]
-  }
-  set y [expr {$core_y0 + $corridor_min}]
-  set block_index 0
+  # Spread the blocks of the column evenly over the core height
+  set used 0.0
   foreach item $column {
-    if {$block_index == $lower_count} {
-      set y [expr {$core_y0 + $core_height - $upper_height}]
-    }
-    incr block_index
+    set used [expr {$used + [dict get $item block_height]}]
+  }
+  set corridor [expr {($core_height - $used) / ([llength $column] + 1)}]
+  set y [expr {$core_y0 + $corridor}]
+  foreach item $column {
     set height [dict get $item height]
     foreach pair [dict get $item pairs] {
       set left_x [snap $x]
@@ -222,7 +219,7 @@ foreach column $columns {
     }
     puts [format "macro placement: column %d, %s block of %d macros at x %.2f um" $column_index \
       [dict get $item group] [expr {2 * [llength [dict get $item pairs]]}] $x]
-    set y [expr {$y - 2 * $halo_y + $corridor_min}]
+    set y [expr {$y - 2 * $halo_y + $corridor}]
   }
   incr column_index
   if {$column_index < [llength $columns]} {
