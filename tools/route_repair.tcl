@@ -2,7 +2,7 @@
 
 # Repair hold and setup on extracted wires once the design is routed
 # The repairs before routing time the clock tree on estimated wires, which at
-# the fast corner come out some 80 ps slower than the extracted ones, so the
+# the fast corner come out about 100 ps slower than the extracted ones, so the
 # outputs that those repairs padded just enough miss hold after routing. The
 # flow clears its repair margins before this step, so the hold margin of
 # pnr/config.mk (10 ps) is given here again. The router writes its violations
