@@ -1,7 +1,7 @@
 # Lomma-HJP layout settings
 
-# The make rule sets PNR_NETLIST to the synthesized netlist of one build and
-# PNR_SOURCE_DIR to the top of the repository.
+# The make rule sets PNR_NETLIST to the synthesized netlist of one build,
+# PNR_BUILD to its name and PNR_SOURCE_DIR to the top of the repository.
 export PLATFORM = asap7
 export DESIGN_NAME = lhj_top
 export DESIGN_NICKNAME = lhj_top
@@ -11,8 +11,27 @@ export SDC_FILE = $(PNR_SOURCE_DIR)/syn/lhj_top.sdc
 
 # SRAM macros
 PNR_MACROS = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PNR_REGFILE_LEF)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Register file abstract
+# The platform's fakeregfile_128x64 leaves M4 open between its pins and its
+# M4 supply stripes, which end 0.048 um inside the pin edge, level with half
+# of the pins. The router puts pin access shapes in that gap that break the
+# spacing to the stripe ends, so the layout reads a copy of the LEF whose M4
+# obstruction starts at the pin edge, as those of the other two macros do.
+# The copy only takes routing room away. It is written into the flow folder,
+# and rewritten only when it changes.
+PNR_REGFILE_LEF = $(WORK_HOME)/fakeregfile_128x64.lef
+PNR_REGFILE_OBS := $(shell mkdir -p $(WORK_HOME) && \
+  sed -e '/^  OBS/,/^  END/s/RECT 0\.1 0 8\.260 33\.600/RECT 0 0 8.360 33.600/' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(PNR_REGFILE_LEF).new && \
+  { cmp -s $(PNR_REGFILE_LEF).new $(PNR_REGFILE_LEF) || cp $(PNR_REGFILE_LEF).new $(PNR_REGFILE_LEF); } && \
+  grep -c 'RECT 0 0 8.360 33.600' $(PNR_REGFILE_LEF))
+ifneq ($(PNR_REGFILE_OBS),4)
+  $(error the M4 obstruction of the register file LEF was not widened)
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Timing corners
@@ -22,11 +41,25 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 45
+# The macro columns and their channels set the core width, and the paged
+# build has 34 more macros than the contiguous one, so each build has its own
+# utilization. The make rule sets PNR_BUILD.
+PNR_UTILIZATION_contiguous = 35
+PNR_UTILIZATION_paged = 30
+export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_BUILD))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.62
-export MACRO_PLACE_HALO = 5 5
+export PLACE_DENSITY = 0.60
+
+# Macros
+# The macros are placed by pnr/macro_place.tcl, which leaves nothing for the
+# automatic placer, and the supply check runs once the grid is built.
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/pnr/macro_place.tcl
+export POST_PDN_TCL = $(PNR_SOURCE_DIR)/pnr/pdn_check.tcl
+
+# Floorplan timing
+export PRE_FLOORPLAN_TCL = $(PNR_SOURCE_DIR)/pnr/floorplan_pre.tcl
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
