@@ -4,7 +4,7 @@ VERILATOR ?= verilator
 FILL_TB_BUILD_DIR ?= build/fill_tb
 
 FILL_TB_SOURCES := $(wildcard dv/fill_tb/*.cpp)
-FILL_TB_HEADERS := $(wildcard dv/fill_tb/*.h) dv/unit/unit_main.h
+FILL_TB_HEADERS := $(wildcard dv/fill_tb/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h
 FILL_TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj.f 2>/dev/null) rtl/common/lhj_assert.svh
 
 FILL_TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) -f rtl/lhj.f --top-module lhj_fill \

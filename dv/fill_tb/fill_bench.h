@@ -4,10 +4,10 @@
 
 #include <cstdint>
 #include <memory>
-#include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
+
+#include "unit_bench.h"
 
 class VerilatedContext;
 class Vlhj_fill;
@@ -39,23 +39,8 @@ enum Phase : uint8_t {
 
 const char* phase_name(unsigned phase);
 
-class TestFailure : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-class Random {
- public:
-  explicit Random(uint64_t seed) : engine_(seed) {}
-  uint64_t next() { return engine_(); }
-  uint64_t below(uint64_t limit) { return limit ? engine_() % limit : 0; }
-  uint64_t range(uint64_t low, uint64_t high) { return low + below(high - low + 1); }
-  bool chance(double probability) { return probability > 0.0 && unit() < probability; }
-  double unit() { return (engine_() >> 11) * (1.0 / 9007199254740992.0); }
-
- private:
-  std::mt19937_64 engine_;
-};
+using unit_tb::Random;
+using unit_tb::TestFailure;
 
 // A job as hash would deliver it: the partition of every tuple in input order
 struct Job {

@@ -5,7 +5,7 @@ META_TB_BUILD_DIR ?= build/meta_tb
 
 # The bench elaborates only the two metadata units, their FIFO and the properties bound into them
 META_TB_SOURCES := $(wildcard dv/meta_tb/*.cpp)
-META_TB_HEADERS := $(wildcard dv/meta_tb/*.h) dv/unit/unit_main.h
+META_TB_HEADERS := $(wildcard dv/meta_tb/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h
 META_TB_RTL_SOURCES := rtl/pkg/lhj_pkg.sv rtl/common/lhj_fifo.sv rtl/units/lhj_meta.sv \
 	rtl/units/lhj_meta_page.sv dv/meta_tb/lhj_meta_tb_top.sv formal/lhj_fifo_props.sv \
 	formal/lhj_meta_page_props.sv

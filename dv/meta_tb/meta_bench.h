@@ -6,10 +6,10 @@
 #include <cstdint>
 #include <deque>
 #include <memory>
-#include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
+
+#include "unit_bench.h"
 
 class VerilatedContext;
 class Vlhj_meta_tb_top;
@@ -29,23 +29,8 @@ enum Phase : uint8_t {
 constexpr unsigned kStageDepth = 8;
 constexpr unsigned kCloseDepth = 16;
 
-class TestFailure : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-class Random {
- public:
-  explicit Random(uint64_t seed) : engine_(seed) {}
-  uint64_t next() { return engine_(); }
-  uint64_t below(uint64_t limit) { return limit ? engine_() % limit : 0; }
-  uint64_t range(uint64_t low, uint64_t high) { return low + below(high - low + 1); }
-  bool chance(double probability) { return probability > 0.0 && unit() < probability; }
-  double unit() { return (engine_() >> 11) * (1.0 / 9007199254740992.0); }
-
- private:
-  std::mt19937_64 engine_;
-};
+using unit_tb::Random;
+using unit_tb::TestFailure;
 
 // A 64-byte write as flush takes it
 struct Line {
