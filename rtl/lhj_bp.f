@@ -1,0 +1,20 @@
++incdir+rtl/common
+rtl/pkg/lhj_pkg.sv
+rtl/pkg/lhj_bp_pkg.sv
+rtl/common/lhj_rst_sync.sv
+rtl/common/lhj_fifo.sv
+rtl/common/lhj_mwq.sv
+rtl/common/lhj_ram_1p.sv
+rtl/common/lhj_ram_1r1w.sv
+rtl/units/lhj_ctrl_ring.sv
+rtl/units/lhj_rd_rotate.sv
+rtl/units/lhj_rd.sv
+rtl/units/lhj_hash.sv
+rtl/units/lhj_bp_ctrl.sv
+rtl/units/lhj_bp_rd.sv
+rtl/units/lhj_bp_build.sv
+rtl/units/lhj_bp_table.sv
+rtl/units/lhj_bp_probe.sv
+rtl/units/lhj_bp_emit.sv
+rtl/units/lhj_bp_wr.sv
+rtl/top/lhj_bp_top.sv
