@@ -79,7 +79,7 @@ uint32_t bucket(const Job& job, uint64_t key);
 uint64_t key_of(const Job& job, const uint8_t* tuple);
 
 // Run a job on a memory image to its end
-// A malformed page chain gives kStatusChainError with zero rounds and count.
+// A malformed page chain gives kStatusChainError, the rounds started and a zero count.
 Outcome run(const Job& job, const ReadByte& read);
 
 // Describe the outcome in one line, for logs
