@@ -67,6 +67,13 @@ struct Outcome {
   std::vector<Bytes> records;
   // Deferred list of each round that ran, tuples of P bytes, sorted bytewise
   std::vector<std::vector<Bytes>> deferred;
+  // Records of each round that ran
+  std::vector<uint64_t> round_counts;
+};
+
+struct RunOptions {
+  // Clear to count a large join without holding its records in host memory
+  bool keep_records = true;
 };
 
 // Validation code of a job, or kStatusOk
@@ -81,6 +88,7 @@ uint64_t key_of(const Job& job, const uint8_t* tuple);
 // Run a job on a memory image to its end
 // A malformed page chain gives kStatusChainError, the rounds started and a zero count.
 Outcome run(const Job& job, const ReadByte& read);
+Outcome run(const Job& job, const ReadByte& read, const RunOptions& options);
 
 // Describe the outcome in one line, for logs
 std::string summary(const Outcome& outcome);
