@@ -290,6 +290,9 @@ void validation_edges(Context& t) {
   job.build_count = 0xFFFFFFFF;
   job.ovf_length = uint64_t(1) << 40;
   t.check(lhj_bp::validate(job) == lhj_bp::kStatusOk, "a chain has no range check");
+  job.build_count = 0;
+  job.build_addr += 0x800;
+  t.check(lhj_bp::validate(job) == lhj_bp::kStatusBadPage, "an empty chain is still checked for alignment");
 
   // Check the overflow length only above C
   job = base_job();
