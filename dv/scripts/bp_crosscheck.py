@@ -65,6 +65,7 @@ def decode(words):
         capacity=w[11] | field(w[12], 0, 16) << 32,
         ovf_addr=w[13] | field(w[14], 0, 16) << 32,
         ovf_length=w[15] | field(w[14], 16, 16) << 32,
+        tag=field(w[10], 16, 16),
     )
 
 
@@ -141,7 +142,7 @@ def gather_chain(image, head, count, size):
         if code > 4:
             raise ChainError(f"size code {code} at {page:#x}")
         page_bytes = PAGE_ALIGN << code
-        if page != head and page + page_bytes > ADDRESS_LIMIT:
+        if pages and page + page_bytes > ADDRESS_LIMIT:
             raise ChainError(f"page {page:#x} ends above 2^48")
         if tuples == 0 or tuples > (page_bytes - 64) // size:
             raise ChainError(f"count {tuples} at {page:#x}")
@@ -276,18 +277,43 @@ def read_outcome(folder):
     return fields
 
 
-def compare_case(dump, folder, flags):
+def command_flags(options):
+    words = []
+    for name, value in options.items():
+        if value is True:
+            words.append("--" + name.replace("_", "-"))
+        else:
+            words += ["--" + name.replace("_", "-"), str(value)]
+    return words
+
+
+def descriptor_problems(job, options):
+    """Compare the decoded descriptor with the options given to the dump."""
+    wanted = dict(n=options["build_count"], m=options["probe_count"], build_code=options.get("build_code", 0),
+                  probe_code=options.get("probe_code", 0), key64=options.get("key_bits", 64) == 64,
+                  hash_mode=options.get("mode") == "hash", build_chain=options.get("build_chain", False),
+                  probe_chain=options.get("probe_chain", False), bits=options.get("bits", 8),
+                  shift=options.get("shift", 0), tag=options["seed"] & 0xFFFF,
+                  hash_const=int(options.get("hash_const", "1"), 0))
+    if "capacity" in options:
+        wanted["capacity"] = options["capacity"]
+    if "ovf_length" in options:
+        wanted["ovf_length"] = options["ovf_length"]
+    return [f"descriptor {name} {job[name]:#x} != {value:#x}" for name, value in wanted.items() if job[name] != value]
+
+
+def compare_case(dump, folder, options):
     if os.path.isdir(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
-    result = subprocess.run([dump, "--dir", folder] + flags, capture_output=True, text=True)
+    result = subprocess.run([dump, "--dir", folder] + command_flags(options), capture_output=True, text=True)
     if result.returncode != 0:
         raise RuntimeError("model dump failed: " + (result.stderr.strip() or result.stdout.strip()))
     note = result.stdout.strip()
 
     job, expected = expected_outcome(folder)
     model = read_outcome(folder)
-    problems = []
+    problems = descriptor_problems(job, options)
 
     # Compare the figures
     figures = (("status", [expected["status"]]), ("rounds", [expected["rounds"]]), ("count", [expected["count"]]),
@@ -320,78 +346,69 @@ ODD_CONSTANT = "0x9e3779b97f4a7c15"
 
 
 def cases():
-    def flags(**options):
-        words = []
-        for name, value in options.items():
-            if value is True:
-                words.append("--" + name.replace("_", "-"))
-            else:
-                words += ["--" + name.replace("_", "-"), str(value)]
-        return words
-
     return [
         ("8B 64-bit radix, one round",
-         flags(seed=101, build_count=20000, probe_count=50000, build_code=0, probe_code=0, bits=12,
+         dict(seed=101, build_count=20000, probe_count=50000, build_code=0, probe_code=0, bits=12,
                build_keys=30000, probe_keys=40000)),
         ("32-bit keys under random upper bytes, hash",
-         flags(seed=102, build_count=8000, probe_count=20000, build_code=1, probe_code=0, key_bits=32,
+         dict(seed=102, build_count=8000, probe_count=20000, build_code=1, probe_code=0, key_bits=32,
                mode="hash", hash_const=ODD_CONSTANT, bits=10, shift=40, build_keys=5000, probe_keys=6000)),
         ("duplicates 16B x 32B at N = C",
-         flags(seed=103, build_count=16384, probe_count=30000, build_code=1, probe_code=2, mode="hash",
+         dict(seed=103, build_count=16384, probe_count=30000, build_code=1, probe_code=2, mode="hash",
                hash_const="0x2545f4914f6cdd1d", bits=9, shift=50, build_keys=2000, probe_keys=2000)),
         ("N = C + 1 with 64B build tuples",
-         flags(seed=104, build_count=4097, probe_count=20000, build_code=3, probe_code=1, bits=13,
+         dict(seed=104, build_count=4097, probe_count=20000, build_code=3, probe_code=1, bits=13,
                build_keys=8000, probe_keys=8000)),
         ("2.5 C in three rounds",
-         flags(seed=105, build_count=10240, probe_count=40000, build_code=3, probe_code=0, bits=15,
+         dict(seed=105, build_count=10240, probe_count=40000, build_code=3, probe_code=0, bits=15,
                build_keys=20000, probe_keys=20000)),
         ("Zipf 1.0 keys over 2 rounds",
-         flags(seed=106, build_count=40000, probe_count=3000, build_code=0, probe_code=1, mode="hash",
+         dict(seed=106, build_count=40000, probe_count=3000, build_code=0, probe_code=1, mode="hash",
                hash_const=ODD_CONSTANT, bits=8, shift=56, dist="zipf", zipf_s=1.0, build_keys=50000,
                probe_keys=50000)),
         ("hot key in a C + 1 build",
-         flags(seed=107, build_count=8193, probe_count=3000, build_code=2, probe_code=0, bits=6,
+         dict(seed=107, build_count=8193, probe_count=3000, build_code=2, probe_code=0, bits=6,
                dist="hot", hot_percent=5, build_keys=4000, probe_keys=4000)),
         ("chained build of 2.4 C, random pages",
-         flags(seed=108, build_count=40000, probe_count=30000, build_code=1, probe_code=1, mode="hash",
+         dict(seed=108, build_count=40000, probe_count=30000, build_code=1, probe_code=1, mode="hash",
                hash_const=ODD_CONSTANT, bits=14, shift=30, build_keys=50000, probe_keys=50000,
                build_chain=True, page_code="random", random_fill=True)),
         ("both sides chained on full 4 KB pages",
-         flags(seed=109, build_count=5000, probe_count=7000, build_code=0, probe_code=3, bits=11, shift=20,
+         dict(seed=109, build_count=5000, probe_count=7000, build_code=0, probe_code=3, bits=11, shift=20,
                key_shift=20, build_keys=3000, probe_keys=3000, build_chain=True, probe_chain=True, page_code=0)),
         ("chained probe, 32-bit keys, 2 rounds, M*P off 64",
-         flags(seed=110, build_count=9000, probe_count=12347, build_code=2, probe_code=0, key_bits=32, bits=12,
+         dict(seed=110, build_count=9000, probe_count=12347, build_code=2, probe_code=0, key_bits=32, bits=12,
                build_keys=6000, probe_keys=6000, probe_chain=True, page_code=2, random_fill=True)),
         ("radix shift 63, 15 bits, rounds on 2 buckets",
-         flags(seed=111, build_count=4600, probe_count=5001, build_code=3, probe_code=0, bits=15, shift=63,
+         dict(seed=111, build_count=4600, probe_count=5001, build_code=3, probe_code=0, bits=15, shift=63,
                key_shift=52, build_keys=4096, probe_keys=4096)),
         ("output capacity partial",
-         flags(seed=112, build_count=3000, probe_count=3000, build_code=1, probe_code=1, bits=10,
+         dict(seed=112, build_count=3000, probe_count=3000, build_code=1, probe_code=1, bits=10,
                build_keys=1000, probe_keys=1000, capacity=32 * 5000 + 31)),
         ("output capacity zero",
-         flags(seed=113, build_count=3000, probe_count=3000, build_code=0, probe_code=2, bits=10,
+         dict(seed=113, build_count=3000, probe_count=3000, build_code=0, probe_code=2, bits=10,
                build_keys=1000, probe_keys=1000, capacity=0)),
         ("dense sources at odd byte addresses",
-         flags(seed=114, build_count=7000, probe_count=9000, build_code=1, probe_code=2, bits=9,
+         dict(seed=114, build_count=7000, probe_count=9000, build_code=1, probe_code=2, bits=9,
                build_keys=4000, probe_keys=4000, build_offset=3, probe_offset=0x1235)),
         ("3 C build against 256K probe tuples",
-         flags(seed=115, build_count=3 * 32768, probe_count=262144, build_code=0, probe_code=0, mode="hash",
+         dict(seed=115, build_count=3 * 32768, probe_count=262144, build_code=0, probe_code=0, mode="hash",
                hash_const=ODD_CONSTANT, bits=15, shift=40, build_keys=1 << 17, probe_keys=1 << 17)),
         ("empty probe side above C",
-         flags(seed=116, build_count=5000, probe_count=0, build_code=3, bits=8)),
+         dict(seed=116, build_count=5000, probe_count=0, build_code=3, bits=8)),
         ("empty build side",
-         flags(seed=117, build_count=0, probe_count=5000, bits=8, probe_chain=True)),
+         dict(seed=117, build_count=0, probe_count=5000, bits=8, probe_chain=True)),
         ("chain marked last too soon",
-         flags(seed=118, build_count=3000, probe_count=2000, build_code=1, bits=8, build_chain=True,
+         dict(seed=118, build_count=3000, probe_count=2000, build_code=1, bits=8, build_chain=True,
                page_code=0, chain_fault="last-early")),
         ("chain with a zero count",
-         flags(seed=119, build_count=20000, probe_count=2000, build_code=1, bits=8, build_chain=True,
+         dict(seed=119, build_count=20000, probe_count=2000, build_code=1, bits=8, build_chain=True,
                page_code="random", random_fill=True, chain_fault="zero-count")),
         ("chain to an unaligned page",
-         flags(seed=120, build_count=3000, probe_count=2000, build_code=0, bits=8, build_chain=True,
+         dict(seed=120, build_count=3000, probe_count=2000, build_code=0, bits=8, build_chain=True,
                page_code=1, chain_fault="unaligned")),
         ("overflow area too short",
-         flags(seed=121, build_count=4097, probe_count=999, build_code=3, probe_code=0, bits=8,
+         dict(seed=121, build_count=4097, probe_count=999, build_code=3, probe_code=0, bits=8,
                ovf_length=2 * 8000 - 1)),
     ]
 
@@ -420,10 +437,10 @@ def main():
         return 1
 
     passed = failed = 0
-    for index, (name, flags) in enumerate(cases()):
+    for index, (name, options) in enumerate(cases()):
         folder = os.path.join(args.build_dir, "crosscheck", f"case{index:02d}")
         try:
-            problems, note = compare_case(dump, folder, flags)
+            problems, note = compare_case(dump, folder, options)
         except (OSError, RuntimeError, ValueError) as error:
             problems, note = [str(error)], ""
         if problems:
