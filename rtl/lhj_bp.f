@@ -16,5 +16,6 @@ rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
 rtl/units/lhj_bp_probe.sv
 rtl/units/lhj_bp_emit.sv
+rtl/units/lhj_bp_wr_stream.sv
 rtl/units/lhj_bp_wr.sv
 rtl/top/lhj_bp_top.sv
