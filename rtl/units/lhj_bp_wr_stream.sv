@@ -68,7 +68,7 @@ module lhj_bp_wr_stream
   logic line_final;
 
   // Last staged line and close
-  logic [LINE_NUMBER_W-1:0] next_line_q;
+  logic [LINE_NUMBER_W-1:0] last_line_q;
   logic last_open_q;
   logic last_high_q;
   logic closed_q;
@@ -95,8 +95,12 @@ module lhj_bp_wr_stream
   // Classify the incoming line
   // A line continues the run of the line before it only inside one block and
   // only where no empty half lies between them, so every run is one burst.
+  // Inside a block the next line differs only in its low bits, which keeps a
+  // full-width increment off the input path.
   assign stage = line_valid_i && (line_low_i || line_high_i);
-  assign line_joins = last_open_q && (line_number_i == next_line_q)
+  assign line_joins = last_open_q
+      && (line_number_i[LINE_NUMBER_W-1:BLOCK_LINE_W] == last_line_q[LINE_NUMBER_W-1:BLOCK_LINE_W])
+      && (line_number_i[BLOCK_LINE_W-1:0] == last_line_q[BLOCK_LINE_W-1:0] + 1'b1)
       && (line_number_i[BLOCK_LINE_W-1:0] != '0) && line_low_i && last_high_q;
   assign line_final = (line_number_i[BLOCK_LINE_W-1:0] == BLOCK_LINE_W'(BLOCK_LINES - 1))
       || !line_high_i;
@@ -123,14 +127,14 @@ module lhj_bp_wr_stream
   // Remember the last line until the stream closes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_line_q <= '0;
+      last_line_q <= '0;
       last_open_q <= 1'b0;
       last_high_q <= 1'b0;
     end else if (abort_i) begin
       last_open_q <= 1'b0;
     end else if (line_valid_i) begin
       if (stage) begin
-        next_line_q <= line_number_i + 1'b1;
+        last_line_q <= line_number_i;
         last_high_q <= line_high_i;
         last_open_q <= !line_close_i;
       end else if (line_close_i) begin
