@@ -54,11 +54,15 @@ module lhj_bp_wr
   localparam int unsigned STAGE_ROW_W = $clog2(STAGE_ROWS);
   localparam int unsigned STAGE_WIDTH = LINE_BYTES + LINE_W;
   localparam int unsigned BURST_LEN_W = $clog2(BP_WR_BURST_BEATS);
+
+  // Sixteen slots of 512 bytes last 256 cycles at 32 bytes a cycle, while a
+  // write takes about 150 from AW to B against a 120-cycle memory.
   localparam int unsigned SLOT_COUNT = BP_WR_OUTSTANDING;
   localparam int unsigned BEAT_ADDR_LSB = $clog2(STRB_W);
   localparam int unsigned BLOCK_ADDR_LSB = $clog2(BP_WR_BURST_BEATS * STRB_W);
 
-  // Four beats cover the two cycles of RAM latency at one beat a cycle
+  // Four beats cover the RAM latency at one beat a cycle
+  localparam int unsigned RAM_LATENCY = 2;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_QUEUE_DEPTH + 1);
 
@@ -134,12 +138,13 @@ module lhj_bp_wr
   logic read_step;
   logic read_last;
   logic read_line_end;
-  logic [1:0] read_valid_q;
-  logic [1:0] read_upper_q;
-  logic [1:0] read_last_q;
+  logic [RAM_LATENCY-1:0] read_valid_q;
+  logic [RAM_LATENCY-1:0] read_upper_q;
+  logic [RAM_LATENCY-1:0] read_last_q;
   logic [STREAMS-1:0] line_done;
 
   // Beat queue and W register
+  logic beat_upper;
   w_beat_t beat_in;
   logic beat_queue_ready;
   logic beat_queue_valid;
@@ -311,8 +316,7 @@ module lhj_bp_wr
   // The reader starts on the queue head directly, so bursts follow each other
   // without a gap.
   assign read_current = read_busy_q ? read_q : burst_head;
-  assign beat_credit = 32'(beat_count) + 32'(read_valid_q[0]) + 32'(read_valid_q[1])
-      < BEAT_QUEUE_DEPTH;
+  assign beat_credit = 32'(beat_count) + $countones(read_valid_q) < BEAT_QUEUE_DEPTH;
   assign read_step = (read_busy_q || burst_queue_valid) && beat_credit;
   assign read_last = (read_current.len == '0);
   assign read_line_end = read_current.upper || read_last;
@@ -345,17 +349,18 @@ module lhj_bp_wr
       read_upper_q <= '0;
       read_last_q  <= '0;
     end else begin
-      read_valid_q <= {read_valid_q[0], read_step};
-      read_upper_q <= {read_upper_q[0], read_current.upper};
-      read_last_q  <= {read_last_q[0], read_last};
+      read_valid_q <= {read_valid_q[RAM_LATENCY-2:0], read_step};
+      read_upper_q <= {read_upper_q[RAM_LATENCY-2:0], read_current.upper};
+      read_last_q  <= {read_last_q[RAM_LATENCY-2:0], read_last};
     end
   end
 
   // Queue the beats
-  assign beat_in.data = read_upper_q[1] ? stage_rdata[DATA_W+:DATA_W] : stage_rdata[0+:DATA_W];
-  assign beat_in.strb = read_upper_q[1] ? stage_rdata[LINE_W+STRB_W+:STRB_W] :
+  assign beat_upper = read_upper_q[RAM_LATENCY-1];
+  assign beat_in.data = beat_upper ? stage_rdata[DATA_W+:DATA_W] : stage_rdata[0+:DATA_W];
+  assign beat_in.strb = beat_upper ? stage_rdata[LINE_W+STRB_W+:STRB_W] :
       stage_rdata[LINE_W+:STRB_W];
-  assign beat_in.last = read_last_q[1];
+  assign beat_in.last = read_last_q[RAM_LATENCY-1];
 
   lhj_fifo #(
       .data_t(w_beat_t),
@@ -364,7 +369,7 @@ module lhj_bp_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (read_valid_q[1]),
+      .in_valid_i (read_valid_q[RAM_LATENCY-1]),
       .in_ready_o (beat_queue_ready),
       .in_data_i  (beat_in),
       .out_valid_o(beat_queue_valid),
@@ -465,13 +470,12 @@ module lhj_bp_wr
   `LHJ_ASSERT(AwHoldsSlot_A, m_axi_awvalid_o |-> !slot_free_q[m_axi_awid_o])
   `LHJ_ASSERT(BForBusySlot_A, b_fire |-> !slot_free_q[m_axi_bid_i])
   `LHJ_ASSERT(BurstQueueRoom_A, aw_load |-> burst_queue_ready)
-  `LHJ_ASSERT(BeatQueueRoom_A, read_valid_q[1] |-> beat_queue_ready)
+  `LHJ_ASSERT(BeatQueueRoom_A, read_valid_q[RAM_LATENCY-1] |-> beat_queue_ready)
 
   // Check bursts and beats
   `LHJ_ASSERT(WStrobeNonZero_A, m_axi_wvalid_o |-> m_axi_wstrb_o != '0)
-  `LHJ_ASSERT(
-      AwInBlock_A,
-      m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[BLOCK_ADDR_LSB-1:BEAT_ADDR_LSB]) + 32'(m_axi_awlen_o) < BP_WR_BURST_BEATS)
+  `LHJ_ASSERT(AwInBlock_A,
+              m_axi_awvalid_o |-> m_axi_awaddr_o[BLOCK_ADDR_LSB-1:BEAT_ADDR_LSB] <= ~aw_len_q)
   `LHJ_ASSERT(LineAligned_A, line_valid_i |-> line_i.addr[LINE_ADDR_LSB-1:0] == '0)
 
   // Cover corner cases

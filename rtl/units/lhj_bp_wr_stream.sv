@@ -272,9 +272,8 @@ module lhj_bp_wr_stream
   // Check bursts
   `LHJ_ASSERT(TakeOffered_A, burst_take_i |-> burst_valid_q && !abort_i)
   `LHJ_ASSERT(TakeStaged_A, burst_take_i |-> PTR_W'(burst_lines_q) <= pending)
-  `LHJ_ASSERT(
-      BurstInBlock_A,
-      burst_valid_q |-> 32'(burst_addr_q[BLOCK_ADDR_LSB-1:BEAT_ADDR_LSB]) + 32'(burst_len_q) < BP_WR_BURST_BEATS)
+  `LHJ_ASSERT(BurstInBlock_A,
+              burst_valid_q |-> burst_addr_q[BLOCK_ADDR_LSB-1:BEAT_ADDR_LSB] <= ~burst_len_q)
   `LHJ_ASSERT(RunBeatsNonZero_A, pending != '0 |-> run_beats != '0)
 
   // Cover the ways a burst ends
