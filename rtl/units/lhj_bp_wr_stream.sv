@@ -42,7 +42,7 @@ module lhj_bp_wr_stream
   localparam int unsigned BLOCK_LINE_W = $clog2(BLOCK_LINES);
   localparam int unsigned LINE_COUNT_W = BLOCK_LINE_W + 1;
   localparam int unsigned BEAT_COUNT_W = BURST_LEN_W + 1;
-  localparam int unsigned BEAT_ADDR_LSB = 5;
+  localparam int unsigned BEAT_ADDR_LSB = $clog2(STRB_W);
   localparam int unsigned BLOCK_ADDR_LSB = LINE_ADDR_LSB + BLOCK_LINE_W;
 
   typedef logic [INDEX_W-1:0] index_t;
