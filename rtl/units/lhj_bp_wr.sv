@@ -178,8 +178,9 @@ module lhj_bp_wr
   end
 
   // Accept lines
-  // Lines taken during an abort are dropped. A line without a strobed byte is
-  // only kept for its close.
+  // Ready follows the stream of the line offered, so a full or closed stream
+  // holds back only its own lines. Lines taken during an abort are dropped,
+  // and a line without a strobed byte is only kept for its close.
   assign line_ready_o = active_q && stream_ready[line_i.stream];
   assign line_fire = line_valid_i && line_ready_o;
   assign line_keep = line_fire && !abort_i;
