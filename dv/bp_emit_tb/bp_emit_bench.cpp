@@ -192,7 +192,10 @@ void EmitBench::sample() {
   for (unsigned port = 0; port < kPorts; ++port) {
     if (!offered_[port] || !((top_->token_ready_o >> port) & 1)) continue;
     Context& owner = contexts_[offered_context_[port]];
-    if (owner.tokens[owner.next].last) owner.last_taken = true;
+    if (owner.tokens[owner.next].last) {
+      owner.last_taken = true;
+      owner.last_take_cycle = cycle_;
+    }
     ++owner.next;
     offered_[port] = false;
     if (!result_.first_take) result_.first_take = cycle_;
@@ -216,6 +219,8 @@ void EmitBench::sample() {
       fail("context " + std::to_string(number) + " returned on port " + std::to_string(port));
     if (!owner.busy) fail("context " + std::to_string(number) + " returned while free");
     if (!owner.last_taken) fail("context " + std::to_string(number) + " returned before its last token");
+    if (cycle_ <= owner.last_take_cycle)
+      fail("context " + std::to_string(number) + " returned before its tuple was read");
     owner.busy = false;
     for (uint8_t& byte : owner.tuple) byte = uint8_t(random_.next());
     owner.free_cycle = cycle_ + 1 + random_.below(4);

@@ -95,6 +95,7 @@ class EmitBench {
     std::vector<Token> tokens;
     size_t next = 0;
     bool last_taken = false;
+    uint64_t last_take_cycle = 0;
     uint64_t free_cycle = 0;
   };
 
