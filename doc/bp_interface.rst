@@ -329,7 +329,7 @@ so a round never writes the region it reads. Let
 ``ovf_addr + (r mod 2) * region``, as a dense array of probe tuples, in an order
 that the engine chooses. Each list can hold the whole probe side, so the
 overflow area must be ``2 * region`` bytes. A round starts only after every
-write of the previous round has its B response. The overflow area is used only
+write of the previous round's deferred list has its B response. The overflow area is used only
 when ``N > C``, and then the job fails validation unless its overflow length is
 at least ``2 * region``.
 
@@ -448,9 +448,9 @@ of a page is its header, and tuple ``j`` of the page is at
 
 The engine reads a header as one burst of two beats with ARID 15, then the
 tuples that the header counts as body bursts (the same burst rules as a dense
-range, for the bytes of those tuples), then the next page. It reads the next
-header as soon as the current one has arrived, while the body of the current
-page is read. A chain ends when the count of the descriptor (or of the round)
+range, for the bytes of those tuples), then the next page. When the chain continues
+past the current page, it reads the next header as soon as the current one has
+arrived, while the body of the current page is read. A chain ends when the count of the descriptor (or of the round)
 has been read, in the middle of a page if need be and whether or not that page
 is marked last. In round ``r >= 1`` the engine resumes the build chain at the
 page that holds tuple ``r*C`` and reads that page's header again.
