@@ -43,6 +43,22 @@ std::string hex(uint64_t value) {
 
 void fail(const std::string& message) { throw TestFailure(message); }
 
+// Staged lines may wait only as one run of beats inside a block that a next line could still extend
+bool could_grow(const std::vector<Line>& lines) {
+  std::vector<uint64_t> beats;
+  for (const Line& line : lines) {
+    if (line.strb & 0xffff'ffffull) beats.push_back(line.addr);
+    if (line.strb >> 32) beats.push_back(line.addr + kBeatBytes);
+  }
+  if (beats.empty()) return true;
+  std::sort(beats.begin(), beats.end());
+  for (size_t index = 1; index < beats.size(); ++index)
+    if (beats[index] != beats[index - 1] + kBeatBytes) return false;
+  const uint64_t last = beats.back();
+  return beats.front() / kBlockBytes == last / kBlockBytes && last % kLineBytes != 0 &&
+         (last + kBeatBytes) % kBlockBytes != 0;
+}
+
 }  // namespace
 
 WrBench::WrBench(VerilatedContext* context, uint64_t seed)
@@ -77,6 +93,7 @@ void WrBench::reset(unsigned cycles) {
   line_valid_ = false;
   for (unsigned count = 0; count < cycles; ++count) step();
   hbm_->reset();
+  clear_unissued();
   outstanding_.clear();
   w_owed_.clear();
   w_beat_in_burst_ = 0;
@@ -196,6 +213,11 @@ void WrBench::begin_segment() {
   error_seen_ = false;
 }
 
+void WrBench::clear_unissued() {
+  for (auto& lines : unissued_) lines.clear();
+  closing_.fill(false);
+}
+
 bool WrBench::aw_held() const { return dut_->m_axi_awvalid_o && !dut_->m_axi_awready_i; }
 
 bool WrBench::idle() const { return dut_->idle_o; }
@@ -289,14 +311,19 @@ void WrBench::step() {
       stats_.last_line_cycle = cycle_;
       ++stats_.lines;
       if (line_.strb) {
+        unissued_[line_.stream].push_back(line_);
         line_taken_cycle_[line_.addr] = cycle_;
         segment_lines_.push_back(line_);
         for (unsigned byte = 0; byte < kLineBytes; ++byte)
           if ((line_.strb >> byte) & 1) expected_bytes_[line_.addr + byte] = line_.data[byte];
       }
+      if (line_.close) closing_[line_.stream] = !unissued_[line_.stream].empty();
     }
   }
   if (error_now) abort_level_ = true;
+
+  // Drop the lines without an AW on an abort, as the unit does
+  if (abort_in_cycle_) clear_unissued();
 
   // Clock edge
   dut_->clk_i = 1;
@@ -321,6 +348,9 @@ void WrBench::check_cycle(const tb::PortSample& port) {
   if (cycles_out_of_reset_ == 0 && (port.b_ready || dut_->line_ready_o))
     fail("a ready output is high in the first cycle out of reset" + when);
   if (cycles_out_of_reset_ > 0 && !port.b_ready) fail("BREADY is low" + when);
+
+  // Idle against this cycle's state, before its AW, W and B are counted
+  if (dut_->idle_o) check_idle(port, when);
 
   // Valid held with a stable payload until ready
   if (previous_.rst_n && previous_.aw_valid && !previous_.aw_ready) {
@@ -352,6 +382,12 @@ void WrBench::check_cycle(const tb::PortSample& port) {
       auto taken = line_taken_cycle_.find(line);
       if (taken == line_taken_cycle_.end() || taken->second >= cycle_)
         fail("AW " + hex(port.aw_addr) + " presented before line " + hex(line) + " was staged" + when);
+    }
+    for (unsigned stream = 0; stream < kStreams; ++stream) {
+      auto& lines = unissued_[stream];
+      auto covered = [&](const Line& line) { return line.addr < end && line.addr + kLineBytes > port.aw_addr; };
+      lines.erase(std::remove_if(lines.begin(), lines.end(), covered), lines.end());
+      if (lines.empty()) closing_[stream] = false;
     }
     outstanding_[port.aw_id] = cycle_;
     stats_.most_in_flight = std::max(stats_.most_in_flight, unsigned(outstanding_.size()));
@@ -398,6 +434,20 @@ void WrBench::check_cycle(const tb::PortSample& port) {
     }
   } else if (dut_->error_o) {
     fail("error_o without a B handshake" + when);
+  }
+}
+
+void WrBench::check_idle(const tb::PortSample& port, const std::string& when) const {
+  if (port.aw_valid || port.w_valid) fail("idle_o high with an AW or W beat presented" + when);
+  if (!w_owed_.empty()) fail("idle_o high with W beats still owed" + when);
+  if (!outstanding_.empty())
+    fail("idle_o high with " + std::to_string(outstanding_.size()) + " writes awaiting B" + when);
+  for (unsigned stream = 0; stream < kStreams; ++stream) {
+    const auto& lines = unissued_[stream];
+    if (lines.empty()) continue;
+    const std::string staged = std::to_string(lines.size()) + " lines of stream " + std::to_string(stream);
+    if (closing_[stream]) fail("idle_o high with " + staged + " staged after its close" + when);
+    if (!could_grow(lines)) fail("idle_o high with " + staged + " staged that form a burst" + when);
   }
 }
 
@@ -458,6 +508,16 @@ void WrBench::check_subset() {
     if (found->second != write.value) fail("byte " + hex(write.addr) + " written with a wrong value");
     if (!seen.insert(write.addr).second) fail("byte " + hex(write.addr) + " written twice");
   }
+}
+
+void WrBench::check_written(const std::vector<Line>& lines) const {
+  for (const Line& line : lines)
+    for (unsigned byte = 0; byte < kLineBytes; ++byte)
+      if ((line.strb >> byte) & 1) {
+        const uint64_t addr = line.addr + byte;
+        if (!store_.written(addr) || store_.read(addr) != line.data[byte])
+          fail("byte " + hex(addr) + " of a closed stream is not in memory");
+      }
 }
 
 void WrBench::check_exact() {

@@ -134,10 +134,12 @@ class WrBench {
   unsigned in_flight() const { return unsigned(outstanding_.size()); }
   uint64_t aw_presented() const { return aw_presented_; }
   uint64_t errors_flagged() const { return errors_flagged_; }
+  size_t staged_lines(unsigned stream) const { return unissued_[stream].size(); }
 
   // Checks of the segment
   void check_exact();
   void check_subset();
+  void check_written(const std::vector<Line>& lines) const;
 
   // Hold the line input while reset is applied, to test the first cycle out of reset
   void present_in_reset(const Line& line) { reset_line_ = line; reset_line_valid_ = true; }
@@ -154,6 +156,8 @@ class WrBench {
   void drive_line(const Line& line);
   void sample(tb::PortSample& port);
   void check_cycle(const tb::PortSample& port);
+  void check_idle(const tb::PortSample& port, const std::string& when) const;
+  void clear_unissued();
   void expected_bursts(std::vector<Burst>& bursts) const;
   uint64_t fresh_region(uint64_t bytes);
 
@@ -200,6 +204,10 @@ class WrBench {
   RunStats stats_{};
   double aw_to_b_sum_ = 0.0;
   uint64_t aw_to_b_count_ = 0;
+
+  // Lines taken and not yet covered by an AW, kept across segments as the unit keeps them
+  std::array<std::vector<Line>, kStreams> unissued_;
+  std::array<bool, kStreams> closing_{};
 };
 
 }  // namespace bp_wr_tb

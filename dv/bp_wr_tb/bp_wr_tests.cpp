@@ -2,6 +2,7 @@
 
 #include "bp_wr_tests.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <string>
 
@@ -11,6 +12,9 @@ namespace {
 
 // Share of the port rate of 32 bytes a cycle that the rate test must sustain
 constexpr double kRateTarget = 0.99;
+
+// Cycles from the last line of a round to idle_o, with every write of the round answered
+constexpr uint64_t kSettleBound = 1000;
 
 void fail(const std::string& message) { throw TestFailure(message); }
 
@@ -57,6 +61,23 @@ Shape dense(uint64_t bytes, unsigned start_line, bool empty_close) {
   shape.start_line = start_line;
   shape.empty_close = empty_close;
   return shape;
+}
+
+// Split off the close line of an instance, which comes when the stream ends
+Line split_close(std::vector<Line>& lines) {
+  const Line close = lines.back();
+  if (!close.close || close.strb) fail("expected an instance that ends with an empty close line");
+  lines.pop_back();
+  return close;
+}
+
+// Wait for the round's lines to be taken and then for idle_o, as the sequencer settles a round
+uint64_t settle(WrBench& bench, const char* what) {
+  bench.run_until([&] { return bench.queued() == 0; }, 400'000, "the lines of the round");
+  const uint64_t start = bench.cycle();
+  bench.run_until([&] { return bench.idle(); }, kSettleBound, what);
+  if (bench.in_flight() != 0) fail(std::string(what) + ": idle_o with writes in flight");
+  return bench.cycle() - start;
 }
 
 // Bytes of a partial block whose last line has strobes in its upper half,
@@ -131,9 +152,133 @@ void capacity_stop(WrBench& bench, Random& random) {
   bench.idle_cycles(3000);
   const uint64_t issued = bench.aw_presented() - before;
   if (issued != 3) fail("expected the three full blocks alone before the close, saw " + std::to_string(issued) + " AWs");
-  if (bench.idle()) fail("idle_o high with a partial block staged");
+  if (!bench.idle()) fail("idle_o low with only a partial block of an open stream staged");
+  if (bench.staged_lines(0) == 0) fail("the partial block left before its close");
   bench.queue(tail);
   report("capacity stop", bench.run(Traffic{}));
+  bench.check_exact();
+}
+
+// One result line stays staged while deferred streams close around it
+// The first round closes the deferred stream without lines and the second
+// after a random instance. The results then fill the block a line at a time
+// with the port quiet in between, and close.
+void settle_result_line(WrBench& bench, Random& random) {
+  bench.begin_segment();
+  const Traffic traffic = random.chance(0.5) ? pressure() : Traffic{};
+  bench.set_traffic(traffic);
+  const unsigned first = unsigned(random.below(7));
+  std::vector<Line> result = bench.make_instance(0, dense((8 - first + random.range(0, 3)) * 64, first, true));
+  const Line result_close = split_close(result);
+  bench.queue({result.front()});
+  bench.run_until([&] { return bench.queued() == 0; }, 10'000, "the result line");
+
+  for (unsigned round = 0; round < 2; ++round) {
+    Shape shape = dense(0, unsigned(random.below(8)), true);
+    if (round == 1) {
+      shape = bench.random_shape(Fill::kDense);
+      shape.bytes = random.range(1, 4096);
+    }
+    const std::vector<Line> deferred = bench.make_instance(1, shape);
+    bench.queue(deferred);
+    const uint64_t cycles = settle(bench, "idle_o after the deferred close");
+    bench.check_written(deferred);
+    if (bench.staged_lines(0) != 1) fail("the result line did not stay staged over the deferred close");
+    progress("round " + std::to_string(round) + ": idle " + std::to_string(cycles) + " cycles after " +
+             std::to_string(deferred.size()) + " deferred lines, result line staged");
+  }
+
+  // Hold the boundary and check that nothing moves
+  const uint64_t presented = bench.aw_presented();
+  for (unsigned count = 0; count < 500; ++count) {
+    bench.step();
+    if (!bench.idle()) fail("idle_o dropped with nothing new to do");
+  }
+  if (bench.aw_presented() != presented || bench.staged_lines(0) != 1)
+    fail("the result line left before its block filled or its stream closed");
+
+  Traffic paced = traffic;
+  paced.line_gap = 60;
+  bench.queue({result.begin() + 1, result.end()});
+  bench.queue({result_close});
+  report("rest of the results", bench.run(paced));
+  bench.check_exact();
+}
+
+// Round 0 leaves results off a block boundary, round 1 continues the block
+void settle_rounds(WrBench& bench, Random& random) {
+  bench.begin_segment();
+  const Traffic traffic = random.chance(0.5) ? pressure() : Traffic{};
+  bench.set_traffic(traffic);
+  const unsigned start = unsigned(random.below(8));
+  unsigned first_lines = unsigned(random.range(1, 40));
+  if ((start + first_lines) % 8 == 0) ++first_lines;
+  const unsigned second_lines = unsigned(random.range(1, 20));
+  const uint64_t bytes = uint64_t(first_lines + second_lines) * 64 - random.below(64);
+  std::vector<Line> result = bench.make_instance(0, dense(bytes, start, true));
+  const Line result_close = split_close(result);
+  const std::vector<Line> rounds[2] = {{result.begin(), result.begin() + first_lines},
+                                       {result.begin() + first_lines, result.end()}};
+  const size_t open_lines = std::min<size_t>((start + first_lines) % 8, first_lines);
+
+  for (unsigned round = 0; round < 2; ++round) {
+    Shape shape = bench.random_shape(Fill::kDense);
+    shape.bytes = random.range(1, 3000);
+    const std::vector<Line> deferred = bench.make_instance(1, shape);
+    bench.queue(rounds[round]);
+    bench.queue(deferred);
+    const uint64_t cycles = settle(bench, "idle_o at the end of a round");
+    bench.check_written(deferred);
+    if (round == 0 && bench.staged_lines(0) != open_lines)
+      fail("expected " + std::to_string(open_lines) + " result lines staged after round 0, saw " +
+           std::to_string(bench.staged_lines(0)));
+    progress("round " + std::to_string(round) + ": " + std::to_string(rounds[round].size()) + " result and " +
+             std::to_string(deferred.size()) + " deferred lines, idle " + std::to_string(cycles) +
+             " cycles after the last, " + std::to_string(bench.staged_lines(0)) + " result lines staged");
+  }
+
+  bench.queue({result_close});
+  report("result close", bench.run(traffic));
+  bench.check_exact();
+}
+
+// idle_o stays low while any B is outstanding, with responses trickling out
+void idle_b_outstanding(WrBench& bench, Random& random) {
+  bench.begin_segment();
+  bench.set_traffic(Traffic{});
+  const unsigned start = unsigned(random.below(8));
+  unsigned lines = unsigned(random.range(9, 40));
+  if ((start + lines) % 8 == 0) ++lines;
+  std::vector<Line> result = bench.make_instance(0, dense(uint64_t(lines) * 64, start, true));
+  const Line result_close = split_close(result);
+  const size_t half = result.size() / 2;
+  const std::vector<Line> rounds[2] = {{result.begin(), result.begin() + half}, {result.begin() + half, result.end()}};
+
+  uint64_t busy_cycles = 0;
+  uint64_t last_write_cycles = 0;
+  for (unsigned round = 0; round < 2; ++round) {
+    bench.queue(rounds[round]);
+    bench.queue(bench.make_instance(1, dense(random.range(1, 3000), unsigned(random.below(8)), random.chance(0.5))));
+    const uint64_t end = bench.cycle() + 400'000;
+    while (bench.queued() != 0 || bench.in_flight() != 0 || !bench.idle()) {
+      if (bench.cycle() >= end) fail("round did not settle");
+      bench.memory().hold_b = random.chance(0.9);
+      bench.step();
+      if (bench.in_flight() == 0) continue;
+      if (bench.idle()) fail("idle_o high with " + std::to_string(bench.in_flight()) + " writes awaiting B");
+      ++busy_cycles;
+      if (bench.in_flight() == 1) ++last_write_cycles;
+    }
+    progress("round " + std::to_string(round) + " settled with " + std::to_string(bench.staged_lines(0)) +
+             " result lines staged");
+  }
+  bench.memory().hold_b = false;
+  if (last_write_cycles == 0) fail("no cycle had exactly one write awaiting B");
+  progress("idle_o low in " + std::to_string(busy_cycles) + " cycles with writes awaiting B, " +
+           std::to_string(last_write_cycles) + " of them with one");
+
+  bench.queue({result_close});
+  report("result close", bench.run(Traffic{}));
   bench.check_exact();
 }
 
@@ -312,6 +457,9 @@ const std::vector<TestCase>& test_cases() {
       {"block_shapes", block_shapes},
       {"close_only", close_only},
       {"capacity_stop", capacity_stop},
+      {"settle_result_line", settle_result_line},
+      {"settle_rounds", settle_rounds},
+      {"idle_b_outstanding", idle_b_outstanding},
       {"slverr_abort", slverr_abort},
       {"decerr_abort", decerr_abort},
       {"abort_held_aw", abort_held_aw},

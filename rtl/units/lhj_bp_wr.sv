@@ -92,7 +92,7 @@ module lhj_bp_wr
   logic line_high;
   logic [STREAMS-1:0] stream_line_valid;
   logic [STREAMS-1:0] stream_ready;
-  logic [STREAMS-1:0] stream_empty;
+  logic [STREAMS-1:0] stream_idle;
   stage_index_t stream_write_index[STREAMS];
 
   // Staging RAM
@@ -204,7 +204,7 @@ module lhj_bp_wr
         .line_close_i (line_i.close),
         .ready_o      (stream_ready[stream]),
         .write_index_o(stream_write_index[stream]),
-        .empty_o      (stream_empty[stream]),
+        .idle_o       (stream_idle[stream]),
         .burst_valid_o(offer_valid[stream]),
         .burst_entry_o(offer_entry[stream]),
         .burst_addr_o (offer_addr[stream]),
@@ -407,7 +407,10 @@ module lhj_bp_wr
   assign error_o = b_fire && (m_axi_bresp_i != AXI_RESP_OKAY);
 
   // Report idle from registers
-  assign idle_o = (stream_empty == '1) && !aw_valid_q && !burst_queue_valid && !read_busy_q
+  // Lines of an open stream that wait for their block to fill may stay staged.
+  // The result stream stays open from round to round, and the sequencer waits
+  // for idle at the end of each round.
+  assign idle_o = (stream_idle == '1) && !aw_valid_q && !burst_queue_valid && !read_busy_q
       && (read_valid_q == '0) && !beat_queue_valid && !w_valid_q && (slot_free_q == '1);
 
   // Sink the line offset and queue status that only assertions use
@@ -472,6 +475,9 @@ module lhj_bp_wr
   `LHJ_ASSERT(BForBusySlot_A, b_fire |-> !slot_free_q[m_axi_bid_i])
   `LHJ_ASSERT(BurstQueueRoom_A, aw_load |-> burst_queue_ready)
   `LHJ_ASSERT(BeatQueueRoom_A, read_valid_q[RAM_LATENCY-1] |-> beat_queue_ready)
+
+  // Check that idle means every write is answered and none can start
+  `LHJ_ASSERT(IdleSettled_A, idle_o |-> (slot_free_q == '1) && (offer_valid == '0))
 
   // Check bursts and beats
   `LHJ_ASSERT(WStrobeNonZero_A, m_axi_wvalid_o |-> m_axi_wstrb_o != '0)

@@ -24,7 +24,7 @@ module lhj_bp_wr_stream
     input  logic                     line_close_i,
     output logic                     ready_o,
     output logic [      INDEX_W-1:0] write_index_o,
-    output logic                     empty_o,
+    output logic                     idle_o,
 
     // Next burst
     output logic                   burst_valid_o,
@@ -73,6 +73,7 @@ module lhj_bp_wr_stream
   logic last_high_q;
   logic closed_q;
   logic room_q;
+  logic waiting_q;
 
   // Burst search
   logic [BLOCK_LINES-1:0] run_joins;
@@ -180,7 +181,6 @@ module lhj_bp_wr_stream
 
   assign ready_o = room_q && !closed_q;
   assign write_index_o = write_ptr_q[INDEX_W-1:0];
-  assign empty_o = (write_ptr_q == free_ptr_q) && !closed_q;
 
   // Find the run of lines at the head
   assign pending = write_ptr_q - issue_ptr_q;
@@ -243,6 +243,22 @@ module lhj_bp_wr_stream
   assign burst_len_o   = burst_len_q;
   assign burst_upper_o = burst_upper_q;
 
+  // Note staged lines that only wait for more
+  // Any line of this stream clears the flag for a cycle, because the flag is
+  // formed from the state before that line is staged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= !abort_i && !line_valid_i && (pending != '0) && !run_complete;
+    end
+  end
+
+  // Report idle with nothing issued or closed
+  // An open run that waits for its block to fill still counts as idle.
+  assign idle_o = !closed_q && (issue_ptr_q == free_ptr_q)
+      && ((write_ptr_q == issue_ptr_q) || waiting_q);
+
 `ifndef SYNTHESIS
   // Track every line of the stream, empty ones too, for the order check
   logic seen_open_q;
@@ -276,10 +292,16 @@ module lhj_bp_wr_stream
               burst_valid_q |-> burst_addr_q[BLOCK_ADDR_LSB-1:BEAT_ADDR_LSB] <= ~burst_len_q)
   `LHJ_ASSERT(RunBeatsNonZero_A, pending != '0 |-> run_beats != '0)
 
+  // Check that idle leaves nothing to issue
+  `LHJ_ASSERT(
+      IdleNothingIssuable_A,
+      idle_o |-> !burst_valid_q && (pending == '0 || !run_complete) && pending < PTR_W'(BLOCK_LINES))
+
   // Cover the ways a burst ends
   `LHJ_COVER(FullBlock_C, burst_take_i && burst_len_q == BURST_LEN_W'(BP_WR_BURST_BEATS - 1))
   `LHJ_COVER(ClosedPartial_C, closed_q && burst_take_i)
   `LHJ_COVER(UpperStart_C, burst_take_i && burst_upper_q)
   `LHJ_COVER(RingFull_C, !room_q)
+  `LHJ_COVER(IdleWithRun_C, idle_o && pending != '0)
 
 endmodule
