@@ -210,6 +210,10 @@ package lhj_bp_pkg;
     logic [TAG_W-1:0]          tag;
   } bp_cpl_t;
 
+  // The top bit of a size code is zero once a job has passed validation, and a
+  // bucket or node number is split into fields by the functions below.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Node capacity of a round, C = 262,144 / build tuple size
   function automatic logic [NODE_COUNT_W-1:0] node_capacity(tuple_size_e size);
     return NODE_COUNT_W'(NODE_STORE_BYTES >> 3) >> size[1:0];
@@ -251,5 +255,6 @@ package lhj_bp_pkg;
   function automatic logic [2:0] record_log2_lanes(tuple_size_e build, tuple_size_e probe);
     return ((build[1:0] > probe[1:0]) ? {1'b0, build[1:0]} : {1'b0, probe[1:0]}) + 3'd1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

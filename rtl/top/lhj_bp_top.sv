@@ -410,8 +410,10 @@ module lhj_bp_top
 
   // Assertions
   `LHJ_ASSERT(OneOwnerOfTable_A,
-              !((build_head_valid != '0) && ((probe_head_valid != '0) || (node_read_valid != '0))))
+              !((build_head_valid != '0) && ((probe_head_valid != '0) || (node_read_valid != '0))),
+              clk_i, rst_n)
   `LHJ_ASSERT(BeatsInRunningPhase_A,
-              bucket_valid |-> phase inside {BP_PHASE_BUILD, BP_PHASE_PROBE, BP_PHASE_ABORT})
+              bucket_valid |-> phase inside {BP_PHASE_BUILD, BP_PHASE_PROBE, BP_PHASE_ABORT}, clk_i,
+              rst_n)
 
 endmodule
