@@ -4,7 +4,10 @@
 
 module lhj_hash
   import lhj_pkg::*;
-(
+#(
+    parameter int unsigned BITS_W = PART_W,
+    parameter type out_t = part_beat_t
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,9 +25,9 @@ module lhj_hash
     input  beat_t beat_i,
 
     // Beats with partitions out
-    output logic       part_valid_o,
-    input  logic       part_ready_i,
-    output part_beat_t part_o
+    output logic part_valid_o,
+    input  logic part_ready_i,
+    output out_t part_o
 );
 
   localparam int unsigned KEY_W = 64;
@@ -66,7 +69,7 @@ module lhj_hash
     logic [KEY_W-1:0]   multiplier;
     logic               key_high;
     logic [SHIFT_W-1:0] shift;
-    logic [PART_W-1:0]  mask;
+    logic [BITS_W-1:0]  mask;
   } settings_t;
 
   typedef struct packed {
@@ -144,11 +147,11 @@ module lhj_hash
   logic [LANES-1:0][KEY_W-1:0] hashed_q;
 
   // Result
-  logic [LANES-1:0][PART_W-1:0] computed;
+  logic [LANES-1:0][BITS_W-1:0] computed;
   logic [LANES-1:0][SOURCE_W-1:0] source;
-  logic [LANES-1:0][PART_W-1:0] inherited;
-  logic [PART_W-1:0] carry_part_q;
-  part_beat_t result;
+  logic [LANES-1:0][BITS_W-1:0] inherited;
+  logic [BITS_W-1:0] carry_part_q;
+  out_t result;
 
   // Accept against output credits
   assign beat_ready_o = (credit_q != '0);
@@ -171,7 +174,7 @@ module lhj_hash
   assign settings_d.multiplier = (cfg_i.mode == MODE_HASH) ? cfg_i.hash_const : KEY_W'(1);
   assign settings_d.key_high = (cfg_i.key_width == KEY_64);
   assign settings_d.shift = cfg_i.shift;
-  assign settings_d.mask = ~(PART_W'({PART_W{1'b1}}) << cfg_i.part_bits);
+  assign settings_d.mask = ~(BITS_W'({BITS_W{1'b1}}) << cfg_i.part_bits);
 
   // The settings follow the job registers one cycle late. A pass starts several
   // cycles after the job is loaded, and SettingsCurrent_A checks that no beat
@@ -256,7 +259,7 @@ module lhj_hash
   // Shift and mask
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      computed[lane] = PART_W'(hashed_q[lane] >> settings_q.shift) & settings_q.mask;
+      computed[lane] = BITS_W'(hashed_q[lane] >> settings_q.shift) & settings_q.mask;
     end
   end
 
@@ -336,7 +339,7 @@ module lhj_hash
 
   // Output FIFO
   lhj_fifo #(
-      .data_t(part_beat_t),
+      .data_t(out_t),
       .DEPTH (OUT_DEPTH)
   ) u_out (
       .clk_i      (clk_i),
@@ -372,7 +375,7 @@ module lhj_hash
   `LHJ_ASSERT(BeatStable_A, beat_stall |=> beat_valid_i && $stable(beat_i))
   `LHJ_ASSERT(PartStable_A, part_stall |=> part_valid_o && $stable(part_o))
   `LHJ_ASSERT(SettingsCurrent_A, in_flight |-> settings_q == settings_d)
-  `LHJ_ASSERT(BitsInRange_A, beat_valid_i |-> cfg_i.part_bits inside {[1 : PART_BITS_LIMIT]})
+  `LHJ_ASSERT(BitsInRange_A, beat_valid_i |-> cfg_i.part_bits inside {[1 : BITS_W]})
   `LHJ_ASSERT_KNOWN(BeatValidKnown_A, 1'b1, beat_valid_i)
   `LHJ_ASSERT_KNOWN(BeatStartKnown_A, beat_valid_i, beat_i.tuple_start)
   `LHJ_ASSERT_KNOWN(PartKnown_A, part_valid_o, part_o.part[0])
