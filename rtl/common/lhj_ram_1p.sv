@@ -34,11 +34,27 @@ module lhj_ram_1p #(
 
     // Pick the macro
     // The one-port macros have no write mask, so a granule must cover whole
-    // macro columns. Rows of 256 bits use the 64 x 256 macro, all others the
-    // 256 x 64 one.
+    // macro columns. Rows of 256 bits use the 64 x 256 macro, or the 256 x 256
+    // one when the depth is a multiple of 256. Deep arrays of up to 39 bits use
+    // the 2048 x 39 macro, arrays of 65 to 128 bits in multiples of 256 rows
+    // the 256 x 128 one, and all others the 256 x 64 one.
+    typedef enum int unsigned {
+      MACRO_64X256,
+      MACRO_256X256,
+      MACRO_2048X39,
+      MACRO_256X128,
+      MACRO_256X64
+    } macro_e;
+
     localparam bit WIDE = (WIDTH % 256 == 0) && (GRANULES == 1 || GRANULE % 256 == 0);
-    localparam int unsigned MACRO_DEPTH = WIDE ? 64 : 256;
-    localparam int unsigned MACRO_WIDTH = WIDE ? 256 : 64;
+    localparam bit DEEP = (WIDTH <= 39) && (GRANULES == 1) && (DEPTH % 2048 == 0);
+    localparam bit MEDIUM = (WIDTH > 64) && (WIDTH <= 128) && (GRANULES == 1) && (DEPTH % 256 == 0);
+    localparam macro_e MACRO = WIDE ? ((DEPTH % 256 == 0) ? MACRO_256X256 : MACRO_64X256) :
+        DEEP ? MACRO_2048X39 : MEDIUM ? MACRO_256X128 : MACRO_256X64;
+    localparam int unsigned MACRO_DEPTH = (MACRO == MACRO_64X256) ? 64 :
+        (MACRO == MACRO_2048X39) ? 2048 : 256;
+    localparam int unsigned MACRO_WIDTH = (MACRO inside {MACRO_64X256, MACRO_256X256}) ? 256 :
+        (MACRO == MACRO_2048X39) ? 39 : (MACRO == MACRO_256X128) ? 128 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMN_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -50,7 +66,10 @@ module lhj_ram_1p #(
     logic [COLUMN_TILES-1:0] column_write;
     logic [PADDED_W-1:0] padded_wdata;
     logic [ROW_TILES-1:0][PADDED_W-1:0] tile_rdata;
+    // Columns past WIDTH are padding when the width is not a multiple of the macro width.
+    // verilator lint_off UNUSEDSIGNAL
     logic [PADDED_W-1:0] read_rdata;
+    // verilator lint_on UNUSEDSIGNAL
     logic read_valid_q;
     logic [WIDTH-1:0] rdata_q;
 
@@ -81,23 +100,50 @@ module lhj_ram_1p #(
 
         assign enable = req_i && (tile == TILE_W'(row)) && (!write_i || column_write[column]);
 
-        if (WIDE) begin : gen_wide
+        if (MACRO == MACRO_64X256) begin : gen_wide
           fakeram7_64x256 u_macro (
-              .clk   (clk_i),
-              .ce_in (enable),
-              .we_in (write_i),
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (write_i),
               .addr_in(macro_addr),
-              .wd_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out(tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == MACRO_256X256) begin : gen_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == MACRO_2048X39) begin : gen_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == MACRO_256X128) begin : gen_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : gen_narrow
           fakeram_256x64 u_macro (
-              .clk   (clk_i),
-              .ce_in (enable),
-              .we_in (write_i),
+              .clk    (clk_i),
+              .ce_in  (enable),
+              .we_in  (write_i),
               .addr_in(macro_addr),
-              .wd_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out(tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
