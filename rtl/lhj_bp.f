@@ -12,6 +12,9 @@ rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
 rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
+rtl/units/lhj_bp_build_pkg.sv
+rtl/units/lhj_bp_build_bank.sv
+rtl/units/lhj_bp_build_links.sv
 rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
 rtl/units/lhj_bp_probe.sv
