@@ -24,3 +24,19 @@ $(BP_BUILD_TB_BUILD_DIR)/lhj_bp_build_tb: $(BP_BUILD_TB_SOURCES) $(BP_BUILD_TB_H
 
 .PHONY: bp_build_tb
 bp_build_tb: $(BP_BUILD_TB_BUILD_DIR)/lhj_bp_build_tb
+
+# The same bench on the macro models, which checks the mapping of the three
+# arrays onto the ASAP7 macros in simulation
+BP_BUILD_TB_MACROS_BUILD_DIR ?= build/bp_build_tb_macros
+BP_BUILD_TB_MACRO_MODELS := syn/models/fakeram7_2048x39.sv syn/models/fakeram7_256x256.sv \
+	syn/models/fakeram_256x128.sv syn/models/fakeram_256x64.sv syn/models/fakeram7_64x256.sv
+
+$(BP_BUILD_TB_MACROS_BUILD_DIR)/lhj_bp_build_tb: $(BP_BUILD_TB_SOURCES) $(BP_BUILD_TB_HEADERS) \
+		$(BP_BUILD_TB_RTL_SOURCES) $(BP_BUILD_TB_MACRO_MODELS) rtl/common/lhj_assert.svh dv/bp_build_tb/bp_build.mk
+	mkdir -p $(BP_BUILD_TB_MACROS_BUILD_DIR)/obj
+	$(VERILATOR) $(BP_BUILD_TB_VERILATOR_FLAGS) +define+LHJ_ASAP7_MACROS $(BP_BUILD_TB_MACRO_MODELS) \
+	  --Mdir $(BP_BUILD_TB_MACROS_BUILD_DIR)/obj -o lhj_bp_build_tb $(BP_BUILD_TB_SOURCES)
+	cp $(BP_BUILD_TB_MACROS_BUILD_DIR)/obj/lhj_bp_build_tb $@
+
+.PHONY: bp_build_tb_macros
+bp_build_tb_macros: $(BP_BUILD_TB_MACROS_BUILD_DIR)/lhj_bp_build_tb
