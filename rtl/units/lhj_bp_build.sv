@@ -43,6 +43,7 @@ module lhj_bp_build
 
   // Phase state
   logic clear;
+  tuple_size_e size_q;
   logic running_q;
   logic last_taken_q;
   logic inputs_done_q;
@@ -57,7 +58,7 @@ module lhj_bp_build
   logic take;
   logic advance;
   logic queues_ready;
-  logic window_ready;
+  logic window_ready_q;
 
   // Lanes of the held beat
   logic [LANES-1:0] start;
@@ -106,10 +107,19 @@ module lhj_bp_build
 
   assign clear = start_i || abort_i;
 
+  // Keep the tuple size near its loads for the phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_q <= TUPLE_8;
+    end else if (start_i) begin
+      size_q <= size_i;
+    end
+  end
+
   // Take beats until the one with last
   assign beat_ready_o = running_q && !last_taken_q && (!held_valid_q || advance);
   assign take = beat_valid_i && beat_ready_o && !abort_i;
-  assign advance = held_valid_q && queues_ready && window_ready;
+  assign advance = held_valid_q && queues_ready && window_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,10 +260,20 @@ module lhj_bp_build
 
   // Hold a beat while any head queue lacks room for four updates, or while
   // its nodes would fall outside the link window
+  // The window check is registered to keep it off the queue write enables. It
+  // is one beat late, so it keeps a row of margin: a beat's nodes span at most
+  // two rows and each beat moves the allocation by at most one.
   assign queues_ready = (bank_ready == '1);
-  assign alloc_row = node_count_q >> (3 - size_i[1:0]);
-  assign window_ready = (room_q == '0) ||
-      ((alloc_row - link_next_row) <= NODE_COUNT_W'(LINK_WINDOW - 2));
+  assign alloc_row = node_count_q >> (3 - size_q[1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_ready_q <= 1'b0;
+    end else begin
+      window_ready_q <= (room_q == '0) ||
+          ((alloc_row - link_next_row) <= NODE_COUNT_W'(LINK_WINDOW - 3));
+    end
+  end
 
   // Head banks
   for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_bank
@@ -291,7 +311,7 @@ module lhj_bp_build
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (clear),
-      .size_i            (size_i),
+      .size_i            (size_q),
       .node_count_i      (node_count_q),
       .inputs_done_i     (inputs_done_q),
       .done_o            (links_done),
@@ -375,7 +395,8 @@ module lhj_bp_build
               held_valid_q |-> (node_lane_valid & (node_lane_valid + 1'b1)) == '0)
   `LHJ_ASSERT(LaneValidPrefix_A,
               held_valid_q |-> (held_q.lane_valid & (held_q.lane_valid + 1'b1)) == '0)
-  `LHJ_ASSERT(NodesWithinCapacity_A, node_count_q <= node_capacity(size_i))
+  `LHJ_ASSERT(SizeStable_A, running_q |-> size_i == size_q)
+  `LHJ_ASSERT(NodesWithinCapacity_A, node_count_q <= node_capacity(size_q))
   `LHJ_ASSERT(OneNodeWrite_A, $onehot0(node_write_valid_o))
   `LHJ_ASSERT(OneLinkWrite_A, $onehot0(link_write_valid_o))
   `LHJ_ASSERT_HANDSHAKE(BeatHeld_A, beat_valid_i && !abort_i, beat_ready_o, beat_i)
@@ -383,7 +404,7 @@ module lhj_bp_build
   `LHJ_ASSERT_KNOWN(HeldBeatKnown_A, held_valid_q, {held_q.lane_valid, held_q.tuple_start})
   `LHJ_COVER(SameBucketInBeat_C, advance && (inner_valid != '0))
   `LHJ_COVER(HeadQueueFull_C, held_valid_q && !queues_ready)
-  `LHJ_COVER(WindowFull_C, held_valid_q && !window_ready)
+  `LHJ_COVER(WindowFull_C, held_valid_q && !window_ready_q)
   `LHJ_COVER(TailTuple_C, advance && (tail_start != '0))
 
 endmodule
