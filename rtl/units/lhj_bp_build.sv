@@ -66,7 +66,7 @@ module lhj_bp_build
   logic [LANES-1:0] node_start;
   logic [LANES-1:0] tail_start;
   logic [LANES-1:0] node_lane;
-  logic [LANES-1:0][LANES-1:0] same_bucket;
+  logic [LANES-1:0][LANES-1:0] same_bucket_q;
   logic [LANE_COUNT_W-1:0] node_lanes;
   logic [LANE_COUNT_W-1:0] new_nodes;
 
@@ -151,8 +151,17 @@ module lhj_bp_build
     end
   end
 
+  // Compare the buckets of the lanes as the beat is taken, which keeps the
+  // compare off the path into the head queues
   always_ff @(posedge clk_i) begin
-    if (take) held_q <= beat_i;
+    if (take) begin
+      held_q <= beat_i;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned other = 0; other < LANES; other++) begin
+          same_bucket_q[lane][other] <= (beat_i.part[lane] == beat_i.part[other]);
+        end
+      end
+    end
   end
 
   // Number the tuples of the beat
@@ -179,14 +188,6 @@ module lhj_bp_build
     end
   end
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned other = 0; other < LANES; other++) begin
-        same_bucket[lane][other] = (held_q.part[lane] == held_q.part[other]);
-      end
-    end
-  end
-
   // Merge the tuples of one bucket into one head update
   // The last tuple of a bucket in the beat carries the update, its oldest
   // node takes the old head as link, and each later node links to the node
@@ -196,7 +197,7 @@ module lhj_bp_build
       logic later;
       later = 1'b0;
       for (int unsigned other = lane + 1; other < LANES; other++) begin
-        if (start[other] && same_bucket[lane][other]) later = 1'b1;
+        if (start[other] && same_bucket_q[lane][other]) later = 1'b1;
       end
       update_valid[lane] = start[lane] && !later;
       update_bank[lane] = head_bank(held_q.part[lane]);
@@ -206,7 +207,7 @@ module lhj_bp_build
       update[lane].first = lane_node_number[lane];
       update[lane].newest = lane_node_number[lane];
       for (int member = int'(lane); member >= 0; member--) begin
-        if (start[member] && same_bucket[lane][member]) begin
+        if (start[member] && same_bucket_q[lane][member]) begin
           if (node_start[member]) begin
             if (!update[lane].has_node) update[lane].newest = lane_node_number[member];
             update[lane].has_node = 1'b1;
@@ -224,7 +225,7 @@ module lhj_bp_build
       inner_link[lane].node = lane_node_number[lane];
       inner_link[lane].link = lane_node_number[lane];
       for (int unsigned other = 0; other < lane; other++) begin
-        if (node_start[lane] && node_start[other] && same_bucket[lane][other]) begin
+        if (node_start[lane] && node_start[other] && same_bucket_q[lane][other]) begin
           inner_valid[lane] = 1'b1;
           inner_link[lane].link = lane_node_number[other];
         end
