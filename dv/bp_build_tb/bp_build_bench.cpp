@@ -276,6 +276,36 @@ void BuildBench::build_and_abort(const BuildJob& job, unsigned beats_before_abor
   if (done_pulses_ != pulses) throw TestFailure("done_o pulsed after an abort");
 }
 
+void BuildBench::build_and_reset(const BuildJob& job, unsigned beats_before_reset) {
+  std::vector<Beat> beats = make_beats(job);
+  std::printf("build %s: reset after %u of %zu beats\n", job.label.c_str(), beats_before_reset, beats.size());
+  clear_inputs();
+  top_->size_i = job.size;
+  top_->table_number_i = job.table_number;
+  top_->start_i = 1;
+  step();
+  top_->start_i = 0;
+  size_t index = 0;
+  while (index < beats_before_reset && index < beats.size()) {
+    present(beats[index]);
+    settle();
+    bool taken = top_->beat_ready_o;
+    step();
+    if (taken) ++index;
+  }
+
+  // Reset with the upstream, and check the unit in the first cycle after it
+  // The caller's next access, a sweep, falls in that cycle.
+  top_->beat_valid_i = 0;
+  top_->rst_ni = 0;
+  for (int count = 0; count < 3; ++count) step();
+  top_->rst_ni = 1;
+  settle();
+  if (top_->beat_ready_o) throw TestFailure("beat_ready_o is high in the first cycle after the reset");
+  if (!top_->idle_o) throw TestFailure("idle_o is low in the first cycle after the reset");
+  if (top_->done_o) throw TestFailure("done_o is high in the first cycle after the reset");
+}
+
 TableImage BuildBench::read_table() {
   TableImage image;
   image.heads.assign(kBanks * kHeadRows, HeadEntry());

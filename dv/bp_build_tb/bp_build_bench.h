@@ -95,6 +95,10 @@ class BuildBench {
   // Start a build, feed part of it, then abort
   void build_and_abort(const BuildJob& job, unsigned beats_before_abort);
 
+  // Start a build, feed part of it, then reset and check the unit in the
+  // first cycle after the reset
+  void build_and_reset(const BuildJob& job, unsigned beats_before_reset);
+
   // Read the whole table through the probe-side ports
   TableImage read_table();
 

@@ -213,6 +213,20 @@ void test_abort(BuildBench& bench, Random& random) {
   }
 }
 
+// Reset in mid-build, sweep in the first cycle after it, then build again
+void test_reset(BuildBench& bench, Random& random) {
+  bench.sweep();
+  for (unsigned size = 0; size < 4; ++size) {
+    BuildJob stopped = job_of(size, 1, make_tuples(random, 4000, size, uniform(random, 12)), "stopped by a reset");
+    bench.build_and_reset(stopped, unsigned(random.range(1, 300)));
+    uint64_t cycles = bench.sweep();
+    if (cycles != kHeadRows) throw TestFailure("the sweep after the reset took " + std::to_string(cycles) + " cycles");
+    BuildJob job = job_of(size, 1, make_tuples(random, 3000, size, uniform(random, 12)), "after a reset");
+    job.short_beat = 0.1;
+    build_and_check(bench, job);
+  }
+}
+
 // J1: 32,768 8-byte tuples with unique keys into 2^15 buckets at full input rate
 void run_j1(BuildBench& bench, Random& random, bool hash) {
   bench.sweep();
@@ -268,6 +282,7 @@ const std::vector<TestCase>& test_cases() {
       {"sweep_random", test_sweep_random},
       {"stale_number", test_stale_number},
       {"abort", test_abort},
+      {"reset", test_reset},
       {"j1_hash", test_j1_hash},
       {"j1_radix", test_j1_radix},
   };
