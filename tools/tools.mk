@@ -15,6 +15,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) 2>&1 | tee build/elab/$*.log
 	@if grep -q '^Warning' build/elab/$*.log; then echo "elab: warnings in build/elab/$*.log" >&2; exit 1; fi
 
+# Elaboration of the build-and-probe engine
+elab-bp:
+	@mkdir -p build/elab
+	@echo "elab: build-and-probe engine"
+	gatesyn --no-guess --run-record build/elab/bp.run.json \
+	  lint --top $(BP_TOP) --rules chip --no-latches -f $(BP_FILELIST) 2>&1 | tee build/elab/bp.log
+	@if grep -q '^Warning' build/elab/bp.log; then echo "elab: warnings in build/elab/bp.log" >&2; exit 1; fi
+
 # Simulator build
 SIM_DIR := build/sim
 SIM_BINARY := $(SIM_DIR)/lhj_tb
