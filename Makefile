@@ -24,13 +24,13 @@ include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/meta_tb/meta.mk
-include dv/bp_build_tb/bp_build.mk
 include dv/model/model.mk
 include tools/tools.mk
 include tools/pnr.mk
 include tools/unit_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/bp.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
@@ -64,7 +64,7 @@ help:
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-bp
 
 # Check that the encoding matches the package before linting with it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -75,7 +75,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) "-GBUILD=$(BUILD_VALUE_$*)" 2>&1 | tee build/lint/$*.verilator.log
 	$(SLANG_LINT) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) 2>&1 | tee build/lint/$*.slang.log
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-bp
 
 # Run the model checks, the unit and top-level lists, then print one combined line
 MODEL_SELFTEST := build/model/lhj_model_selftest
