@@ -130,118 +130,79 @@ module lhj_ctrl_regs
   localparam int unsigned DESC_INDEX_W = $clog2(DESC_WORDS);
   localparam int unsigned DESC_BLOCK_LSB = WORD_LSB + DESC_INDEX_W;
 
-  // Write channel
-  logic                                            aw_held_q;
-  logic  [AXIL_ADDR_W-1:WORD_LSB]                  aw_word_q;
-  logic                                            w_held_q;
-  logic  [       AXIL_DATA_W-1:0]                  w_data_q;
-  logic  [       AXIL_STRB_W-1:0]                  w_strb_q;
-  logic                                            awready_q;
-  logic                                            wready_q;
-  logic                                            bvalid_q;
-  logic                                            aw_handshake;
-  logic                                            w_handshake;
-  logic                                            write_go;
-  logic                                            aw_held_d;
-  logic                                            w_held_d;
-  logic                                            bvalid_d;
-  logic  [       AXIL_ADDR_W-1:0]                  write_addr;
-  logic                                            write_arrive;
-  logic  [       AXIL_ADDR_W-1:0]                  arrive_addr;
-  logic  [       AXIL_DATA_W-1:0]                  arrive_data;
-  logic  [       AXIL_STRB_W-1:0]                  arrive_strb;
-
-  // Read channel
-  logic                                            arready_q;
-  logic                                            read_go_q;
-  logic  [AXIL_ADDR_W-1:WORD_LSB]                  ar_word_q;
-  logic                                            rvalid_q;
-  logic  [       AXIL_DATA_W-1:0]                  rdata_q;
-  logic                                            ar_handshake;
-  logic                                            rvalid_d;
-  logic  [       AXIL_ADDR_W-1:0]                  read_addr;
-  logic  [       AXIL_DATA_W-1:0]                  read_data;
+  // Register port
+  logic                                      write_arrive;
+  logic  [ AXIL_ADDR_W-1:0]                  arrive_addr;
+  logic  [ AXIL_DATA_W-1:0]                  arrive_data;
+  logic  [ AXIL_STRB_W-1:0]                  arrive_strb;
+  logic                                      write_go;
+  logic  [ AXIL_ADDR_W-1:0]                  write_addr;
+  logic  [ AXIL_DATA_W-1:0]                  w_data_q;
+  logic  [ AXIL_STRB_W-1:0]                  w_strb_q;
+  logic  [ AXIL_ADDR_W-1:0]                  read_addr;
+  logic  [ AXIL_DATA_W-1:0]                  read_data;
 
   // Register state
-  logic  [        DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
-  logic  [          EVENTS_W-1:0]                  events_q;
-  logic  [          EVENTS_W-1:0]                  events_d;
-  logic  [          EVENTS_W-1:0]                  events_set;
-  logic  [          EVENTS_W-1:0]                  events_clear;
-  logic  [          EVENTS_W-1:0]                  irq_enable_q;
-  logic                                            enable_q;
-  logic                                            abort_request_q;
-  logic                                            unused_bits;
-  logic                                            irq_q;
-  logic                                            submit_q;
-  logic                                            pop_q;
-  logic                                            page_push_q;
-  page_t                                           page_push_page_q;
-  logic                                            page_discard_q;
-  logic  [         PAGE_HI_W-1:0]                  page_push_hi_q;
-  logic  [      PAGE_COUNT_W-1:0]                  page_threshold_q;
-  logic  [       AXIL_DATA_W-1:0]                  page_head_lo;
-  logic  [       AXIL_DATA_W-1:0]                  page_head_hi;
-  logic                                            desc_write;
-  logic  [      DESC_INDEX_W-1:0]                  desc_index;
-  logic                                            desc_read;
-  logic  [      DESC_INDEX_W-1:0]                  desc_read_index;
+  logic  [  DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
+  logic  [    EVENTS_W-1:0]                  events_q;
+  logic  [    EVENTS_W-1:0]                  events_d;
+  logic  [    EVENTS_W-1:0]                  events_set;
+  logic  [    EVENTS_W-1:0]                  events_clear;
+  logic  [    EVENTS_W-1:0]                  irq_enable_q;
+  logic                                      enable_q;
+  logic                                      abort_request_q;
+  logic                                      unused_bits;
+  logic                                      irq_q;
+  logic                                      submit_q;
+  logic                                      pop_q;
+  logic                                      page_push_q;
+  page_t                                     page_push_page_q;
+  logic                                      page_discard_q;
+  logic  [   PAGE_HI_W-1:0]                  page_push_hi_q;
+  logic  [PAGE_COUNT_W-1:0]                  page_threshold_q;
+  logic  [ AXIL_DATA_W-1:0]                  page_head_lo;
+  logic  [ AXIL_DATA_W-1:0]                  page_head_hi;
+  logic                                      desc_write;
+  logic  [DESC_INDEX_W-1:0]                  desc_index;
+  logic                                      desc_read;
+  logic  [DESC_INDEX_W-1:0]                  desc_read_index;
 
-  // Registers sit on word addresses, and the head record has no reserved field to read.
-  assign unused_bits = ^{s_axil_awaddr_i[WORD_LSB-1:0], s_axil_araddr_i[WORD_LSB-1:0],
-                         cpl_head_i.reserved};
+  // ABORT looks only at the low byte of an arriving write, and the head record
+  // has no reserved field to read.
+  assign unused_bits = ^{arrive_strb[AXIL_STRB_W-1:1], cpl_head_i.reserved};
 
-  // Accept AW and W in any order and write once both are held
-  assign aw_handshake = awready_q && s_axil_awvalid_i;
-  assign w_handshake = wready_q && s_axil_wvalid_i;
-  assign write_go = aw_held_q && w_held_q;
-  assign aw_held_d = !write_go && (aw_held_q || aw_handshake);
-  assign w_held_d = !write_go && (w_held_q || w_handshake);
-  assign bvalid_d = write_go || (bvalid_q && !s_axil_bready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
-      awready_q <= 1'b0;
-      wready_q  <= 1'b0;
-      bvalid_q  <= 1'b0;
-    end else begin
-      aw_held_q <= aw_held_d;
-      w_held_q  <= w_held_d;
-      awready_q <= !aw_held_d && !write_go && !bvalid_d;
-      wready_q  <= !w_held_d && !write_go && !bvalid_d;
-      bvalid_q  <= bvalid_d;
-    end
-  end
-
-  // Hold the address and data of the write in progress
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_word_q <= '0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-    end else begin
-      if (aw_handshake) aw_word_q <= s_axil_awaddr_i[AXIL_ADDR_W-1:WORD_LSB];
-      if (w_handshake) begin
-        w_data_q <= s_axil_wdata_i;
-        w_strb_q <= s_axil_wstrb_i;
-      end
-    end
-  end
-
-  assign s_axil_awready_o = awready_q;
-  assign s_axil_wready_o = wready_q;
-  assign s_axil_bvalid_o = bvalid_q;
-  assign s_axil_bresp_o = AXI_RESP_OKAY;
-
-  // Take the address and data of a write in the cycle of its last handshake
-  assign write_arrive = aw_held_d && w_held_d;
-  assign arrive_addr = {
-    aw_held_q ? aw_word_q : s_axil_awaddr_i[AXIL_ADDR_W-1:WORD_LSB], WORD_LSB'(0)
-  };
-  assign arrive_data = w_held_q ? w_data_q : s_axil_wdata_i;
-  assign arrive_strb = w_held_q ? w_strb_q : s_axil_wstrb_i;
+  lhj_axil_port u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .write_arrive_o  (write_arrive),
+      .arrive_addr_o   (arrive_addr),
+      .arrive_data_o   (arrive_data),
+      .arrive_strb_o   (arrive_strb),
+      .write_go_o      (write_go),
+      .write_addr_o    (write_addr),
+      .write_data_o    (w_data_q),
+      .write_strb_o    (w_strb_q),
+      .read_go_o       (),
+      .read_addr_o     (read_addr),
+      .read_data_i     (read_data)
+  );
 
   // Register ABORT from the handshake rather than from write_go
   // The abort then reaches the units in the cycle after the handshake, a cycle
@@ -258,7 +219,6 @@ module lhj_ctrl_regs
   assign abort_request_o = abort_request_q;
 
   // Decode the write
-  assign write_addr = {aw_word_q, WORD_LSB'(0)};
   assign desc_write = write_go &&
       (write_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] == REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
   assign desc_index = write_addr[WORD_LSB+:DESC_INDEX_W];
@@ -356,28 +316,7 @@ module lhj_ctrl_regs
   assign irq_o = irq_q;
   assign enable_o = enable_q;
 
-  // Accept a read and return its data two cycles later
-  assign ar_handshake = arready_q && s_axil_arvalid_i;
-  assign rvalid_d = read_go_q || (rvalid_q && !s_axil_rready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arready_q <= 1'b0;
-      read_go_q <= 1'b0;
-      ar_word_q <= '0;
-      rvalid_q  <= 1'b0;
-      rdata_q   <= '0;
-    end else begin
-      arready_q <= !ar_handshake && !read_go_q && !rvalid_d;
-      read_go_q <= ar_handshake;
-      if (ar_handshake) ar_word_q <= s_axil_araddr_i[AXIL_ADDR_W-1:WORD_LSB];
-      rvalid_q <= rvalid_d;
-      if (read_go_q) rdata_q <= read_data;
-    end
-  end
-
   // Select the read data
-  assign read_addr = {ar_word_q, WORD_LSB'(0)};
   assign desc_read = (read_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] ==
                       REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
   assign desc_read_index = read_addr[WORD_LSB+:DESC_INDEX_W];
@@ -417,27 +356,12 @@ module lhj_ctrl_regs
     endcase
   end
 
-  assign s_axil_arready_o = arready_q;
-  assign s_axil_rvalid_o  = rvalid_q;
-  assign s_axil_rdata_o   = rdata_q;
-  assign s_axil_rresp_o   = AXI_RESP_OKAY;
-
-  // Handshakes
-  `LHJ_ASSERT_HANDSHAKE(BHold_A, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `LHJ_ASSERT_HANDSHAKE(RHold_A, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
-  `LHJ_ASSERT(OneAddress_A, aw_handshake |-> !aw_held_q && !bvalid_q)
-  `LHJ_ASSERT(OneData_A, w_handshake |-> !w_held_q && !bvalid_q)
-  `LHJ_ASSERT(OneRead_A, ar_handshake |-> !read_go_q && !rvalid_q)
-  `LHJ_ASSERT(ArriveBeforeGo_A, write_arrive |=> write_go && write_addr == $past(arrive_addr)
-                                && w_data_q == $past(arrive_data) && w_strb_q == $past(arrive_strb))
+  // Commands
   `LHJ_ASSERT(AbortFromControl_A, abort_request_q |-> write_go && write_addr == REG_CONTROL)
   `LHJ_ASSERT(OneCommand_A, $onehot0({submit_q, pop_q, page_push_q, page_discard_q}))
   `LHJ_ASSERT(
       PagedRegistersQuiet_A,
       PAGED || (!page_push_q && !page_discard_q && page_push_hi_q == '0 && page_threshold_q == '0))
-  `LHJ_ASSERT_KNOWN(AwKnown_A, s_axil_awvalid_i, s_axil_awaddr_i)
-  `LHJ_ASSERT_KNOWN(WKnown_A, s_axil_wvalid_i, {s_axil_wdata_i, s_axil_wstrb_i})
-  `LHJ_ASSERT_KNOWN(ArKnown_A, s_axil_arvalid_i, s_axil_araddr_i)
 
   // Events
   `LHJ_ASSERT(IrqFollowsEvents_A, irq_q == |($past(events_q) & $past(irq_enable_q)))
