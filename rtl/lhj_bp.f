@@ -11,6 +11,7 @@ rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_rd_rotate.sv
 rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
+rtl/units/lhj_bp_ctrl_regs.sv
 rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
 rtl/units/lhj_bp_build.sv
