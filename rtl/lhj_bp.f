@@ -14,6 +14,7 @@ rtl/units/lhj_hash.sv
 rtl/units/lhj_bp_ctrl_regs.sv
 rtl/units/lhj_bp_ctrl_cpl.sv
 rtl/units/lhj_bp_ctrl_check.sv
+rtl/units/lhj_bp_ctrl_seq.sv
 rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
 rtl/units/lhj_bp_build.sv
