@@ -89,6 +89,33 @@ std::array<uint32_t, 16> Descriptor::words() const {
   return word;
 }
 
+std::string Descriptor::differences(const Descriptor& other) const {
+  std::string text;
+  auto compare = [&text](const char* name, uint64_t mine, uint64_t theirs) {
+    if (mine != theirs) text += std::string(" ") + name + " " + hex(mine) + " vs " + hex(theirs);
+  };
+  compare("build_addr", build_addr, other.build_addr);
+  compare("probe_addr", probe_addr, other.probe_addr);
+  compare("build_count", build_count, other.build_count);
+  compare("probe_count", probe_count, other.probe_count);
+  compare("build_size", build_size, other.build_size);
+  compare("probe_size", probe_size, other.probe_size);
+  compare("key_64", key_64, other.key_64);
+  compare("hash_mode", hash_mode, other.hash_mode);
+  compare("build_chain", build_chain, other.build_chain);
+  compare("probe_chain", probe_chain, other.probe_chain);
+  compare("bits", bits, other.bits);
+  compare("shift", shift, other.shift);
+  compare("hash_const", hash_const, other.hash_const);
+  compare("out_addr", out_addr, other.out_addr);
+  compare("capacity", capacity, other.capacity);
+  compare("ovf_addr", ovf_addr, other.ovf_addr);
+  compare("ovf_length", ovf_length, other.ovf_length);
+  compare("tag", tag, other.tag);
+  compare("irq", irq, other.irq);
+  return text;
+}
+
 CtrlBench::CtrlBench(VerilatedContext* context, uint64_t seed)
     : top_(std::make_unique<Vlhj_bp_ctrl>(context)), random_(seed) {}
 
@@ -155,6 +182,30 @@ RoundSettings CtrlBench::round_settings() const {
   round.table_number = field(top_->round_o, 49, 22);
   round.round = field(top_->round_o, 71, 20);
   return round;
+}
+
+Descriptor CtrlBench::job_fields() const {
+  Descriptor job;
+  job.irq = field(top_->job_o, 0, 1);
+  job.tag = uint16_t(field(top_->job_o, 1, 16));
+  job.ovf_length = field(top_->job_o, 17, 48);
+  job.ovf_addr = field(top_->job_o, 65, 48);
+  job.capacity = field(top_->job_o, 113, 48);
+  job.out_addr = field(top_->job_o, 161, 48);
+  job.hash_const = field(top_->job_o, 209, 64);
+  job.shift = unsigned(field(top_->job_o, 273, 6));
+  job.bits = unsigned(field(top_->job_o, 279, 4));
+  job.probe_chain = field(top_->job_o, 283, 1);
+  job.build_chain = field(top_->job_o, 284, 1);
+  job.hash_mode = field(top_->job_o, 285, 1);
+  job.key_64 = field(top_->job_o, 286, 1);
+  job.probe_size = unsigned(field(top_->job_o, 287, 3));
+  job.build_size = unsigned(field(top_->job_o, 290, 3));
+  job.probe_count = uint32_t(field(top_->job_o, 293, 32));
+  job.build_count = uint32_t(field(top_->job_o, 325, 32));
+  job.probe_addr = field(top_->job_o, 357, 48);
+  job.build_addr = field(top_->job_o, 405, 48);
+  return job;
 }
 
 // Drive the inputs of the other units for this cycle
@@ -227,6 +278,7 @@ void CtrlBench::observe() {
     if (phase == kBuild || phase == kProbe) {
       event.read = read_command();
       event.round = round_settings();
+      event.job = std::make_shared<Descriptor>(job_fields());
     }
     events.push_back(event);
     if (start && phase == kBuild) {

@@ -70,6 +70,8 @@ enum EventKind : unsigned {
   kAbortRise,
 };
 
+struct Descriptor;
+
 struct Event {
   EventKind kind = kPhaseEnter;
   uint64_t cycle = 0;
@@ -78,6 +80,7 @@ struct Event {
   ReadCommand read;
   RoundSettings round;
   unsigned stream = 0;
+  std::shared_ptr<Descriptor> job;  // job_o at the start of a build phase
 };
 
 // How the other units answer, and what the probe phases report
@@ -117,6 +120,7 @@ struct Descriptor {
   uint16_t tag = 1;
   bool irq = false;
   std::array<uint32_t, 16> words() const;
+  std::string differences(const Descriptor& other) const;
 };
 
 // A completion record as the registers show it
@@ -191,6 +195,7 @@ class CtrlBench {
   void schedule(uint64_t cycle, unsigned what);
   ReadCommand read_command() const;
   RoundSettings round_settings() const;
+  Descriptor job_fields() const;
 
   std::unique_ptr<Vlhj_bp_ctrl> top_;
   Random random_;

@@ -45,6 +45,8 @@ Descriptor legal_descriptor(Random& random, uint16_t tag) {
   d.bits = unsigned(random.range(1, 15));
   d.shift = unsigned(random.below(64));
   d.hash_mode = random.chance(0.5);
+  d.key_64 = random.chance(0.5);
+  d.irq = random.chance(0.3);
   d.hash_const = random.next() | 1;
   d.out_addr = random.range(0, 1ull << 44) & ~63ull;
   d.capacity = random.range(0, 1ull << 30);
@@ -101,6 +103,8 @@ Completion run_job(CtrlBench& bench, const Descriptor& descriptor, Tables& table
               expected.probes[round].text());
     check(probes[round].round == expected.build_rounds[round], "round settings changed within round " +
                                                                    std::to_string(round));
+    std::string differences = builds[round].job->differences(descriptor);
+    check(differences.empty(), "job_o in round " + std::to_string(round) + ":" + differences);
   }
   check_equal(count_since(bench, from, kSweepStart), expected.sweeps, "table sweeps in the job");
 
