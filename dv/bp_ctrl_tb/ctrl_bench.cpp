@@ -132,6 +132,7 @@ void CtrlBench::reset() {
   top_->s_axil_awprot_i = 0;
   top_->s_axil_arprot_i = 0;
   pending_.clear();
+  closing_ = false;
   wr_idle_ = true;
   units_idle_ = true;
   result_count_ = 0;

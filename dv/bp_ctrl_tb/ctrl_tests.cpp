@@ -793,6 +793,38 @@ void test_enable_at_take(CtrlBench& bench, Random& random) {
   check_equal(bench.pop_completion().tag, 3, "job after ENABLE was set again");
 }
 
+// A reset in the middle of a job empties the ring and queue and sweeps the table again
+void test_reset_mid_job(CtrlBench& bench, Random& random) {
+  for (unsigned step = 0; step < 6; ++step) {
+    start_engine(bench);
+    bench.script.deferred = {5, 5, 5};
+    bench.script.results = {1, 2, 3};
+    Descriptor d = legal_descriptor(random, uint16_t(1000 + step));
+    d.build_count = uint32_t(2 * LHJ_BP_NODE_CAPACITY(d.build_size) + 1);
+    d.ovf_length = 1ull << 36;
+    bench.submit(d);
+    bench.submit(d);
+    bench.idle_cycles(unsigned(random.range(1, 120)));
+    std::printf("reset in phase %s\n", phase_name(bench.phase()));
+    bench.reset();
+
+    size_t from = bench.events.size();
+    check_equal(bench.read(LHJ_BP_REG_STATUS), LHJ_BP_STATUS_SWEEPING, "STATUS after a reset");
+    check_equal(bench.ring_count(), 0, "RING_COUNT after a reset");
+    check_equal(bench.cpl_count(), 0, "CPL_COUNT after a reset");
+    check_equal(bench.read(LHJ_BP_REG_CONTROL), 0, "CONTROL after a reset");
+    check(bench.wait_phase(kIdle), "reset sweep did not end");
+    check_equal(count_since(bench, from, kSweepStart), 1, "sweeps after the reset");
+
+    // The next job starts again from table number 1
+    Tables tables;
+    bench.enable(true);
+    d.tag = uint16_t(1100 + step);
+    run_job(bench, d, tables);
+    bench.reset();
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -813,6 +845,7 @@ const std::vector<TestCase>& test_cases() {
       {"pop_meets_post", test_pop_meets_post},
       {"irq_events", test_irq_events},
       {"enable_at_take", test_enable_at_take},
+      {"reset_mid_job", test_reset_mid_job},
   };
   return cases;
 }
