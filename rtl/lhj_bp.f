@@ -6,10 +6,15 @@ rtl/common/lhj_fifo.sv
 rtl/common/lhj_mwq.sv
 rtl/common/lhj_ram_1p.sv
 rtl/common/lhj_ram_1r1w.sv
+rtl/common/lhj_axil_port.sv
 rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_rd_rotate.sv
 rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
+rtl/units/lhj_bp_ctrl_regs.sv
+rtl/units/lhj_bp_ctrl_cpl.sv
+rtl/units/lhj_bp_ctrl_check.sv
+rtl/units/lhj_bp_ctrl_seq.sv
 rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
 rtl/units/lhj_bp_build_pkg.sv
