@@ -270,7 +270,7 @@ module lhj_bp_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .cfg_i       (hash_cfg),
-      .abort_i     (ctrl_abort),
+      .abort_i     (abort),
       .idle_o      (hash_idle),
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
