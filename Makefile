@@ -48,12 +48,13 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test mutants synth pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test test-bp mutants synth pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
 	@echo "make elab         elaboration check of each shipped build by synthesis"
-	@echo "make test         testbench on the simulator and on Verilator"
+	@echo "make test         testbenches of both blocks on the simulator and on Verilator"
+	@echo "make test-bp      the engine's model, unit and top-level tests alone"
 	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
 	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
 	@echo "make synth        synthesis of both builds for ASAP7 at the slow corner"
@@ -108,8 +109,10 @@ test:
 	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
 	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
 	  | tee build/test/smoke.log || status=1; \
+	$(MAKE) test-bp || status=1; \
+	touch $(BP_TEST_LOGS); \
 	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log build/test/meta.log \
-	  build/test/full.log build/test/paged.log build/test/smoke.log || status=1; \
+	  build/test/full.log build/test/paged.log build/test/smoke.log $(BP_TEST_LOGS) || status=1; \
 	exit $$status
 
 # Synthesis of each full-size build with the RAM macros

@@ -24,3 +24,40 @@ lint-bp:
 	@echo "lint: build-and-probe engine"
 	$(BP_VERILATOR_LINT) 2>&1 | tee build/lint/bp.verilator.log
 	$(BP_SLANG_LINT) 2>&1 | tee build/lint/bp.slang.log
+
+# Engine test binaries and lists
+BP_MODEL_SELFTEST := build/bp_model/lhj_bp_model_selftest
+BP_MODEL_DUMP := build/bp_model/lhj_bp_model_dump
+BP_TEST_BINARIES = $(BP_MODEL_SELFTEST) $(BP_MODEL_DUMP) $(foreach unit,$(BP_UNIT_BENCHES),$(call BP_UNIT_BINARY,$(unit))) \
+  $(BP_SIM_BINARY) $(BP_SIM_SWEEP_BINARY) $(BP_TB_BUILD_DIR)/lhj_bp_tb
+
+# Run the engine's model checks, unit lists and top-level lists, one log each
+# Every log ends with the runner's summary line, which the test target adds up.
+test-bp:
+	@$(MAKE) $(BP_TEST_BINARIES) || { echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p build/test
+	@status=0; \
+	echo "test: engine reference model self-test"; \
+	$(BP_MODEL_SELFTEST) 2>&1 | tee build/test/bp_model.log || status=1; \
+	echo "test: engine reference model against NumPy"; \
+	$(PYTHON) dv/scripts/bp_crosscheck.py --model-dump $(BP_MODEL_DUMP) --build-dir build/bp_model 2>&1 \
+	  | tee build/test/bp_crosscheck.log || status=1; \
+	for unit in $(BP_UNIT_BENCHES); do \
+	  echo "test: engine $$unit unit list"; \
+	  $(PYTHON) $(TEST_RUNNER) --binary build/bp_$${unit}_tb/lhj_bp_$${unit}_tb --list dv/tests/bp_$${unit}_tests.txt \
+	    --log-dir build/test/bp_$$unit --jobs $(JOBS) 2>&1 | tee build/test/bp_$$unit.log || status=1; \
+	done; \
+	echo "test: engine top-level list on $(BP_SIM_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_BINARY) --list dv/tests/bp_tests.txt \
+	  --log-dir build/test/bp_top --jobs $(JOBS) 2>&1 | tee build/test/bp_top.log || status=1; \
+	echo "test: engine sweep list on $(BP_SIM_SWEEP_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_SWEEP_BINARY) --list dv/tests/bp_sweep_tests.txt \
+	  --log-dir build/test/bp_sweep --jobs $(JOBS) 2>&1 | tee build/test/bp_sweep.log || status=1; \
+	echo "test: engine smoke tests on $(BP_TB_BUILD_DIR)/lhj_bp_tb"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_tests.txt --filter '^smoke$$' \
+	  --log-dir build/test/bp_smoke --jobs $(JOBS) 2>&1 | tee build/test/bp_smoke.log || status=1; \
+	exit $$status
+
+BP_TEST_LOGS := build/test/bp_model.log build/test/bp_crosscheck.log \
+  $(foreach unit,$(BP_UNIT_BENCHES),build/test/bp_$(unit).log) \
+  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_smoke.log
