@@ -10,14 +10,14 @@ module lhj_bp_probe
     input logic rst_ni,
 
     // Phase control
-    input  logic                      start_i,
-    input  tuple_size_e               build_size_i,
-    input  tuple_size_e               probe_size_i,
-    input  key_width_e                key_width_i,
-    input  logic [TABLE_NUMBER_W-1:0] table_number_i,
-    input  logic                      abort_i,
-    output logic                      done_o,
-    output logic                      idle_o,
+    input  logic                             start_i,
+    input  tuple_size_e                      build_size_i,
+    input  tuple_size_e                      probe_size_i,
+    input  key_width_e                       key_width_i,
+    input  logic        [TABLE_NUMBER_W-1:0] table_number_i,
+    input  logic                             abort_i,
+    output logic                             done_o,
+    output logic                             idle_o,
 
     // Probe beats
     input  logic         beat_valid_i,
@@ -46,5 +46,1002 @@ module lhj_bp_probe
     input  logic [TOKEN_PORTS-1:0]                context_free_valid_i,
     input  logic [TOKEN_PORTS-1:0][CONTEXT_W-1:0] context_free_i
 );
+
+  // Slots and queues
+  // Slot k serves the banks whose number is k mod 4, so the four slots of a
+  // cycle always read four distinct banks.
+  localparam int unsigned SLOTS_PER_CYCLE = 4;
+  localparam int unsigned SLOT_BANKS = NODE_BANKS / SLOTS_PER_CYCLE;
+  localparam int unsigned SELECT_W = $clog2(SLOT_BANKS);
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_SIZE = CONTEXTS / GROUPS;
+  localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned START_W = $clog2(LANES);
+  localparam int unsigned COLUMNS = ROW_W / LANE_W;
+  localparam int unsigned HEAD_QUEUE_DEPTH = 8;
+  localparam int unsigned TOKEN_PUSH = SLOTS_PER_CYCLE + 1;
+  localparam int unsigned TOKEN_QUEUE_DEPTH = 8;
+  localparam int unsigned TOKEN_COUNT_W = $clog2(TOKEN_QUEUE_DEPTH + 1);
+  localparam int unsigned HOP_STAGES = 3;
+  localparam int unsigned HEAD_STAGES = 3;
+
+  // A walk holds back its latest match until it knows whether another
+  // follows, so that most walks end with a MATCH marked last and need no
+  // RETIRE token. Each port has this many held tuples.
+  localparam int unsigned HOLD_ENTRIES = 8;
+  localparam int unsigned HOLD_W = $clog2(HOLD_ENTRIES);
+
+  // Hops stop issuing for a port once its token queue holds this many
+  localparam int unsigned PORT_OPEN_LIMIT = 4;
+
+  typedef struct packed {
+    logic [CONTEXT_W-1:0]  context_id;
+    logic [HEAD_ROW_W-1:0] row;
+  } head_request_t;
+
+  typedef struct packed {
+    logic found;
+    logic [CONTEXT_W-1:0] index;
+  } context_pick_t;
+
+  typedef struct packed {
+    logic found;
+    logic [SELECT_W-1:0] index;
+  } select_pick_t;
+
+  // Beat stage
+  logic in_valid_q;
+  bucket_beat_t in_beat_q;
+  logic in_take;
+  logic in_consume;
+  logic last_taken_q;
+  logic wide;
+  logic wide_second;
+  logic [LANES-1:0] tuple_valid;
+  logic [COUNT_W-1:0] tuple_count;
+  logic [LANES-1:0][CONTEXT_W-1:0] tuple_context;
+  logic [CONTEXT_W-1:0] wide_context_q;
+  logic [BUCKET_W-1:0] wide_bucket_q;
+
+  // Free contexts and allocation candidates
+  logic [CONTEXTS-1:0] free_q;
+  logic [CONTEXTS-1:0] free_d;
+  logic [GROUPS-1:0] candidate_valid_q;
+  logic [GROUPS-1:0] candidate_valid_d;
+  logic [GROUPS-1:0][CONTEXT_W-1:0] candidate_q;
+  logic [GROUPS-1:0][CONTEXT_W-1:0] candidate_d;
+  logic [GROUPS-1:0][COUNT_W-1:0] candidate_rank;
+  logic [COUNT_W-1:0] candidate_count;
+  logic [GROUPS-1:0] candidate_used;
+  logic [CONTEXTS-1:0] candidate_mask;
+  logic [CONTEXTS-1:0] allocate_mask;
+  logic contexts_ok;
+  logic all_free;
+
+  // Head requests and slots
+  logic [LANES-1:0] head_push;
+  logic [LANES-1:0][CONTEXT_W-1:0] head_push_context;
+  logic [LANES-1:0][BUCKET_W-1:0] head_push_bucket;
+  logic heads_ok;
+  logic [TABLE_BANKS-1:0][LANES-1:0] head_queue_push;
+  head_request_t [TABLE_BANKS-1:0][LANES-1:0] head_queue_in;
+  logic [TABLE_BANKS-1:0] head_queue_ready;
+  logic [TABLE_BANKS-1:0] head_queue_valid;
+  logic [TABLE_BANKS-1:0] head_queue_pop;
+  head_request_t [TABLE_BANKS-1:0] head_queue_out;
+  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0] head_valid_q;
+  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] head_select_q;
+  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] head_context_q;
+  logic [SLOTS_PER_CYCLE-1:0][HEAD_ROW_W-1:0] head_row_q;
+  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] head_pointer_q;
+  logic [SLOTS_PER_CYCLE-1:0] decide_valid_q;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] decide_context_q;
+  head_entry_t [SLOTS_PER_CYCLE-1:0] decide_entry_q;
+
+  // Context state
+  logic [CONTEXTS-1:0][NODE_W-1:0] context_node_q;
+  logic [CONTEXTS-1:0][NODE_W-1:0] context_node_d;
+  logic [CONTEXTS-1:0][NODE_BANK_W-1:0] context_bank_q;
+  logic [CONTEXTS-1:0][NODE_BANK_W-1:0] context_bank_d;
+  logic [CONTEXTS-1:0] hop_wait_q;
+  logic [CONTEXTS-1:0] hop_wait_d;
+  logic [CONTEXTS-1:0] hop_busy_q;
+  logic [CONTEXTS-1:0] hop_busy_d;
+  logic [CONTEXTS-1:0] signal_q;
+  logic [CONTEXTS-1:0] signal_d;
+  logic [CONTEXTS-1:0] signal_defer_q;
+  logic [CONTEXTS-1:0] signal_defer_d;
+  logic [CONTEXTS-1:0] signal_last_q;
+  logic [CONTEXTS-1:0] signal_last_d;
+  logic [CONTEXTS-1:0] sent_q;
+  logic [CONTEXTS-1:0] sent_d;
+  logic [CONTEXTS-1:0] self_free;
+  logic [CONTEXTS-1:0] emit_free;
+  logic [CONTEXTS-1:0] hop_issue_mask;
+
+  // Bank candidates and hop slots
+  logic [NODE_BANKS-1:0] bank_valid_q;
+  logic [NODE_BANKS-1:0] bank_valid_d;
+  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_context_q;
+  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_context_d;
+  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_q;
+  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_d;
+  logic [NODE_BANKS-1:0] bank_pop;
+  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_pointer_q;
+  logic [SLOTS_PER_CYCLE-1:0] slot_issue;
+  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_issue_select;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] slot_issue_context;
+  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0] hop_valid_q;
+  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] hop_select_q;
+  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] hop_context_q;
+  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][NODE_W-1:0] hop_node_q;
+  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] hop_key;
+  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] hop_key_q;
+
+  // Compare stage
+  logic [SLOTS_PER_CYCLE-1:0] compare_valid_q;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] compare_context_q;
+  logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] compare_node_q;
+  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] compare_key_q;
+  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] compare_row_q;
+  logic [SLOTS_PER_CYCLE-1:0][LINK_ROW_W-1:0] compare_links_q;
+  logic [SLOTS_PER_CYCLE-1:0] compare_match;
+  logic [SLOTS_PER_CYCLE-1:0] compare_end;
+  logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] compare_next;
+  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] compare_tuple;
+
+  // Result stage
+  logic [SLOTS_PER_CYCLE-1:0] result_valid_q;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] result_context_q;
+  logic [SLOTS_PER_CYCLE-1:0] result_match_q;
+  logic [SLOTS_PER_CYCLE-1:0] result_end_q;
+  logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] result_next_q;
+  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] result_tuple_q;
+
+  // Held matches
+  logic [CONTEXTS-1:0] held_q;
+  logic [CONTEXTS-1:0] held_d;
+  logic [CONTEXTS-1:0] held_last_q;
+  logic [CONTEXTS-1:0] held_last_d;
+  logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry_q;
+  logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry_d;
+  logic [SLOTS_PER_CYCLE-1:0] hold_request;
+  logic [SLOTS_PER_CYCLE-1:0] hold_grant;
+  logic [SLOTS_PER_CYCLE-1:0][HOLD_W-1:0] hold_grant_entry;
+  logic [SLOTS_PER_CYCLE-1:0] hold_write;
+  logic [SLOTS_PER_CYCLE-1:0][HOLD_W-1:0] hold_write_entry;
+  logic [SLOTS_PER_CYCLE-1:0] hold_slot_release;
+  logic [SLOTS_PER_CYCLE-1:0] result_port;
+  logic [SLOTS_PER_CYCLE-1:0][HOLD_W-1:0] result_entry;
+  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] held_slot_tuple;
+  logic [TOKEN_PORTS-1:0] hold_port_release;
+  logic [TOKEN_PORTS-1:0][HOLD_W-1:0] hold_port_entry;
+  logic [TOKEN_PORTS-1:0][ROW_W-1:0] held_port_tuple;
+  logic hold_empty;
+
+  // Tokens
+  logic [SLOTS_PER_CYCLE-1:0] slot_push;
+  logic [SLOTS_PER_CYCLE-1:0] slot_push_held;
+  logic [SLOTS_PER_CYCLE-1:0] slot_push_last;
+  logic [SLOTS_PER_CYCLE-1:0] slot_accepted;
+  logic [TOKEN_PORTS-1:0][TOKEN_PUSH-1:0] token_push;
+  token_t [TOKEN_PORTS-1:0][TOKEN_PUSH-1:0] token_in;
+  logic [TOKEN_PORTS-1:0] token_queue_ready;
+  logic [TOKEN_PORTS-1:0][TOKEN_COUNT_W-1:0] token_count;
+  logic [TOKEN_PORTS-1:0] port_open;
+  context_pick_t [TOKEN_PORTS-1:0] signal_pick;
+  context_pick_t [TOKEN_PORTS-1:0] release_pick;
+  logic [TOKEN_PORTS-1:0] side_accepted;
+  logic [TOKEN_PORTS-1:0][CONTEXT_W-1:0] side_pointer_q;
+
+  // Context store ports
+  logic [COLUMNS-1:0] store_write_valid;
+  logic [COLUMNS-1:0][CONTEXT_W-1:0] store_write_context;
+  logic [COLUMNS-1:0][LANE_W-1:0] store_write_data;
+  logic [LANES-1:0] start_valid;
+  logic [LANES-1:0][START_W-1:0] start_lane;
+  logic [LANES-1:0][LANE_W-1:0] start_key;
+
+  // Pick the first request at or after start, wrapping around
+  function automatic context_pick_t pick_context(logic [CONTEXTS-1:0] request,
+                                                 logic [CONTEXT_W-1:0] start);
+    logic [CONTEXTS-1:0] upper;
+    context_pick_t pick;
+    upper = request & ~((CONTEXTS'(1) << start) - CONTEXTS'(1));
+    pick  = '0;
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (request[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
+    end
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (upper[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
+    end
+    return pick;
+  endfunction
+
+  function automatic select_pick_t pick_select(logic [SLOT_BANKS-1:0] request,
+                                               logic [SELECT_W-1:0] start);
+    select_pick_t pick;
+    pick = '0;
+    for (int offset = SLOT_BANKS - 1; offset >= 0; offset--) begin
+      if (request[SELECT_W'(offset)+start]) begin
+        pick = '{found: 1'b1, index: SELECT_W'(offset) + start};
+      end
+    end
+    return pick;
+  endfunction
+
+  // Take beats, and drop them while aborting
+  assign beat_ready_o = abort_i || !in_valid_q || in_consume;
+  assign in_take = beat_valid_i && beat_ready_o && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q   <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else if (abort_i || start_i) begin
+      in_valid_q   <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else begin
+      if (in_take) begin
+        in_valid_q <= 1'b1;
+      end else if (in_consume) begin
+        in_valid_q <= 1'b0;
+      end
+      if (in_take && beat_i.last) begin
+        last_taken_q <= 1'b1;
+      end else if (done_o) begin
+        last_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) in_beat_q <= beat_i;
+  end
+
+  // Find the tuples that start in the beat
+  // A 64-byte tuple takes its context with its first beat and goes to the
+  // head table with its second, so emit never reads a half-written tuple.
+  assign wide = (probe_size_i == TUPLE_64);
+  assign wide_second = wide && !in_beat_q.tuple_start[0];
+
+  always_comb begin
+    tuple_count = '0;
+    for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+      automatic int unsigned lane = tuple << probe_size_i[1:0];
+      tuple_valid[tuple] = (lane < LANES) && in_beat_q.lane_valid[lane] &&
+          in_beat_q.tuple_start[lane];
+      tuple_count = tuple_count + COUNT_W'(tuple_valid[tuple]);
+    end
+  end
+
+  // Rank the allocation candidates
+  always_comb begin
+    candidate_count = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      candidate_rank[group] = candidate_count;
+      candidate_count = candidate_count + COUNT_W'(candidate_valid_q[group]);
+    end
+  end
+
+  // Give tuple j the j-th valid candidate
+  always_comb begin
+    for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+      tuple_context[tuple] = '0;
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        if (candidate_valid_q[group] && (candidate_rank[group] == COUNT_W'(tuple))) begin
+          tuple_context[tuple] = candidate_q[group];
+        end
+      end
+    end
+  end
+
+  assign contexts_ok = wide_second || (tuple_count <= candidate_count);
+
+  // Route each tuple to its head bank queue
+  always_comb begin
+    head_push = '0;
+    head_push_context = '0;
+    head_push_bucket = '0;
+    if (wide) begin
+      head_push[0] = wide_second;
+      head_push_context[0] = wide_context_q;
+      head_push_bucket[0] = wide_bucket_q;
+    end else begin
+      for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+        head_push[tuple] = tuple_valid[tuple];
+        head_push_context[tuple] = tuple_context[tuple];
+        head_push_bucket[tuple] = in_beat_q.part[(tuple<<probe_size_i[1:0])%LANES];
+      end
+    end
+  end
+
+  always_comb begin
+    heads_ok = 1'b1;
+    for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+      if (head_push[tuple] && !head_queue_ready[head_bank(head_push_bucket[tuple])]) begin
+        heads_ok = 1'b0;
+      end
+    end
+  end
+
+  assign in_consume = in_valid_q && !abort_i && contexts_ok && heads_ok;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
+      for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+        head_queue_push[bank][tuple] = in_consume && head_push[tuple] &&
+            (head_bank(head_push_bucket[tuple]) == TABLE_BANK_W'(bank));
+        head_queue_in[bank][tuple] = '{
+            context_id: head_push_context[tuple],
+            row: head_row(head_push_bucket[tuple])
+        };
+      end
+    end
+  end
+
+  // Remember the context of a 64-byte tuple for its second beat
+  always_ff @(posedge clk_i) begin
+    if (in_consume && wide && !wide_second) begin
+      wide_context_q <= tuple_context[0];
+      wide_bucket_q  <= in_beat_q.part[0];
+    end
+  end
+
+  // Write the beat into the context store
+  always_comb begin
+    for (int unsigned column = 0; column < COLUMNS; column++) begin
+      automatic int unsigned lane = column % LANES;
+      store_write_data[column] = in_beat_q.data[lane];
+      if (column < LANES) begin
+        store_write_valid[column]   = in_consume && !wide_second && in_beat_q.lane_valid[lane];
+        store_write_context[column] = tuple_context[(lane>>probe_size_i[1:0])%LANES];
+      end else begin
+        store_write_valid[column]   = in_consume && wide_second && in_beat_q.lane_valid[lane];
+        store_write_context[column] = wide_context_q;
+      end
+    end
+    for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
+      automatic int unsigned lane = (tuple << probe_size_i[1:0]) % LANES;
+      start_valid[tuple] = in_consume && !wide_second && tuple_valid[tuple];
+      start_lane[tuple]  = START_W'(lane);
+      start_key[tuple]   = in_beat_q.data[lane];
+    end
+  end
+
+  lhj_bp_probe_store #(
+      .KEY_READS(SLOTS_PER_CYCLE)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .probe_size_i   (probe_size_i),
+      .write_valid_i  (store_write_valid),
+      .write_context_i(store_write_context),
+      .write_data_i   (store_write_data),
+      .start_valid_i  (start_valid),
+      .start_context_i(tuple_context),
+      .start_lane_i   (start_lane),
+      .start_key_i    (start_key),
+      .key_read_i     (hop_context_q[0]),
+      .key_o          (hop_key),
+      .tuple_read_i   (context_read_i),
+      .tuple_o        (context_tuple_o)
+  );
+
+  // Refill the allocation candidates
+  // Group g holds the contexts whose low bits are g, so a candidate is found
+  // by a 16-bit search and taken out of the free set while it waits.
+  always_comb begin
+    candidate_valid_d = candidate_valid_q;
+    candidate_d = candidate_q;
+    candidate_used = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      candidate_used[group] = in_consume && !wide_second && candidate_valid_q[group] &&
+          (candidate_rank[group] < tuple_count);
+      if (!candidate_valid_q[group] || candidate_used[group]) begin
+        candidate_valid_d[group] = 1'b0;
+        for (int index = GROUP_SIZE - 1; index >= 0; index--) begin
+          if (free_q[index*GROUPS+group]) begin
+            candidate_valid_d[group] = 1'b1;
+            candidate_d[group] = CONTEXT_W'(index * GROUPS + group);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    candidate_mask = '0;
+    allocate_mask  = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (candidate_valid_q[group]) candidate_mask[candidate_q[group]] = 1'b1;
+      if (candidate_used[group]) allocate_mask[candidate_q[group]] = 1'b1;
+    end
+  end
+
+  assign all_free = &(free_q | candidate_mask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q <= '0;
+      candidate_q <= '0;
+    end else if (abort_i) begin
+      candidate_valid_q <= '0;
+      candidate_q <= '0;
+    end else begin
+      candidate_valid_q <= candidate_valid_d;
+      candidate_q <= candidate_d;
+    end
+  end
+
+  // Queue head lookups per bank
+  for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_head_queue
+    lhj_mwq #(
+        .data_t(head_request_t),
+        .PUSH  (LANES),
+        .DEPTH (HEAD_QUEUE_DEPTH)
+    ) u_head_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (abort_i),
+        .in_valid_i (head_queue_push[bank]),
+        .in_data_i  (head_queue_in[bank]),
+        .in_ready_o (head_queue_ready[bank]),
+        .out_valid_o(head_queue_valid[bank]),
+        .out_ready_i(head_queue_pop[bank]),
+        .out_data_o (head_queue_out[bank]),
+        .count_o    ()
+    );
+  end
+
+  // Fill the head slots from their banks in turn
+  always_comb begin
+    head_queue_pop = '0;
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic [SLOT_BANKS-1:0] request;
+      automatic select_pick_t pick;
+      for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
+        request[select] = head_queue_valid[select*SLOTS_PER_CYCLE+slot];
+      end
+      pick = pick_select(request, head_pointer_q[slot]);
+      if (pick.found && !abort_i) begin
+        head_queue_pop[32'(pick.index)*SLOTS_PER_CYCLE+slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      head_select_q <= '0;
+      head_context_q <= '0;
+      head_row_q <= '0;
+      head_pointer_q <= '0;
+      decide_valid_q <= '0;
+      decide_context_q <= '0;
+      decide_entry_q <= '0;
+    end else if (abort_i) begin
+      head_valid_q   <= '0;
+      decide_valid_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        automatic logic popped = 1'b0;
+        for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
+          automatic int unsigned bank = select * SLOTS_PER_CYCLE + slot;
+          if (head_queue_pop[bank]) begin
+            popped = 1'b1;
+            head_select_q[0][slot] <= SELECT_W'(select);
+            head_context_q[0][slot] <= head_queue_out[bank].context_id;
+            head_row_q[slot] <= head_queue_out[bank].row;
+            head_pointer_q[slot] <= SELECT_W'(select + 1);
+          end
+        end
+        head_valid_q[0][slot] <= popped;
+      end
+      for (int unsigned stage = 1; stage < HEAD_STAGES; stage++) begin
+        head_valid_q[stage]   <= head_valid_q[stage-1];
+        head_select_q[stage]  <= head_select_q[stage-1];
+        head_context_q[stage] <= head_context_q[stage-1];
+      end
+
+      // Capture the entry two cycles after the request
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        decide_valid_q[slot] <= head_valid_q[HEAD_STAGES-1][slot];
+        decide_context_q[slot] <= head_context_q[HEAD_STAGES-1][slot];
+        decide_entry_q[slot] <=
+            head_rdata_i[32'(head_select_q[HEAD_STAGES-1][slot])*SLOTS_PER_CYCLE+slot];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
+      head_read_valid_o[bank] = head_valid_q[0][bank%SLOTS_PER_CYCLE] &&
+          (head_select_q[0][bank%SLOTS_PER_CYCLE] == SELECT_W'(bank / SLOTS_PER_CYCLE));
+      head_read_row_o[bank] = head_row_q[bank%SLOTS_PER_CYCLE];
+    end
+  end
+
+  // Refill the bank candidates from the waiting contexts
+  // A bank keeps one chosen context ready for its slot, and the waiting
+  // contexts of a bank are served in turn from a rotating start, so a long
+  // chain gets no more than its share of the bank.
+  always_comb begin
+    bank_valid_d   = bank_valid_q;
+    bank_context_d = bank_context_q;
+    bank_pointer_d = bank_pointer_q;
+    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
+      if (!bank_valid_q[bank] || bank_pop[bank]) begin
+        automatic logic [CONTEXTS-1:0] request;
+        automatic context_pick_t pick;
+        for (int unsigned context_id = 0; context_id < CONTEXTS; context_id++) begin
+          request[context_id] = hop_wait_q[context_id] &&
+              (context_bank_q[context_id] == NODE_BANK_W'(bank));
+        end
+        pick = pick_context(request, bank_pointer_q[bank]);
+        bank_valid_d[bank] = pick.found;
+        bank_context_d[bank] = pick.index;
+        if (pick.found) bank_pointer_d[bank] = pick.index + 1'b1;
+      end
+    end
+  end
+
+  // Fill the hop slots, holding back contexts of a port whose queue is filling
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      port_open[port] = (token_count[port] < TOKEN_COUNT_W'(PORT_OPEN_LIMIT));
+    end
+  end
+
+  always_comb begin
+    bank_pop = '0;
+    slot_issue = '0;
+    slot_issue_select = '0;
+    slot_issue_context = '0;
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic [SLOT_BANKS-1:0] request;
+      automatic select_pick_t pick;
+      for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
+        automatic int unsigned bank = select * SLOTS_PER_CYCLE + slot;
+        request[select] = bank_valid_q[bank] && port_open[bank_context_q[bank][0]];
+      end
+      pick = pick_select(request, slot_pointer_q[slot]);
+      if (pick.found && !abort_i) begin
+        slot_issue[slot] = 1'b1;
+        slot_issue_select[slot] = pick.index;
+        slot_issue_context[slot] = bank_context_q[32'(pick.index)*SLOTS_PER_CYCLE+slot];
+        bank_pop[32'(pick.index)*SLOTS_PER_CYCLE+slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_valid_q <= '0;
+      bank_context_q <= '0;
+      bank_pointer_q <= '0;
+      slot_pointer_q <= '0;
+      hop_valid_q <= '0;
+      hop_select_q <= '0;
+      hop_context_q <= '0;
+      hop_node_q <= '0;
+    end else if (abort_i) begin
+      bank_valid_q <= '0;
+      hop_valid_q  <= '0;
+    end else begin
+      bank_valid_q   <= bank_valid_d;
+      bank_context_q <= bank_context_d;
+      bank_pointer_q <= bank_pointer_d;
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        hop_valid_q[0][slot] <= slot_issue[slot];
+        if (slot_issue[slot]) begin
+          slot_pointer_q[slot] <= slot_issue_select[slot] + 1'b1;
+          hop_select_q[0][slot] <= slot_issue_select[slot];
+          hop_context_q[0][slot] <= slot_issue_context[slot];
+          hop_node_q[0][slot] <= context_node_q[slot_issue_context[slot]];
+        end
+      end
+      for (int unsigned stage = 1; stage < HOP_STAGES; stage++) begin
+        hop_valid_q[stage]   <= hop_valid_q[stage-1];
+        hop_select_q[stage]  <= hop_select_q[stage-1];
+        hop_context_q[stage] <= hop_context_q[stage-1];
+        hop_node_q[stage]    <= hop_node_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
+      node_read_valid_o[bank] = hop_valid_q[0][bank%SLOTS_PER_CYCLE] &&
+          (hop_select_q[0][bank%SLOTS_PER_CYCLE] == SELECT_W'(bank / SLOTS_PER_CYCLE));
+      node_read_row_o[bank] = node_row(hop_node_q[0][bank%SLOTS_PER_CYCLE], build_size_i);
+    end
+  end
+
+  // Capture the probe key a cycle after the request, and the row a cycle later
+  always_ff @(posedge clk_i) begin
+    hop_key_q <= hop_key;
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic int unsigned bank = 32'(hop_select_q[HOP_STAGES-1][slot]) * SLOTS_PER_CYCLE + slot;
+      compare_context_q[slot] <= hop_context_q[HOP_STAGES-1][slot];
+      compare_node_q[slot] <= hop_node_q[HOP_STAGES-1][slot];
+      compare_key_q[slot] <= hop_key_q[slot];
+      compare_row_q[slot] <= node_rdata_i[bank];
+      compare_links_q[slot] <= link_rdata_i[bank];
+    end
+  end
+
+  // Compare the node with the probe key
+  for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_match
+    lhj_bp_probe_match u_match (
+        .build_size_i (build_size_i),
+        .key_width_i  (key_width_i),
+        .node_i       (compare_node_q[slot]),
+        .key_i        (compare_key_q[slot]),
+        .row_i        (compare_row_q[slot]),
+        .links_i      (compare_links_q[slot]),
+        .match_o      (compare_match[slot]),
+        .end_o        (compare_end[slot]),
+        .next_o       (compare_next[slot]),
+        .build_tuple_o(compare_tuple[slot])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q <= '0;
+      result_valid_q  <= '0;
+    end else if (abort_i) begin
+      compare_valid_q <= '0;
+      result_valid_q  <= '0;
+    end else begin
+      compare_valid_q <= hop_valid_q[HOP_STAGES-1];
+      result_valid_q  <= compare_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    result_context_q <= compare_context_q;
+    result_match_q <= compare_match;
+    result_end_q <= compare_end;
+    result_next_q <= compare_next;
+    result_tuple_q <= compare_tuple;
+  end
+
+  // Decide what each hop result sends
+  // A match is held when an entry is free and the chain goes on. A result of
+  // a context that holds a match sends the held tuple first, marked last at
+  // the chain end.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic [CONTEXT_W-1:0] context_id = result_context_q[slot];
+      automatic logic held = held_q[context_id];
+      automatic logic match = result_match_q[slot];
+      automatic logic chain_end = result_end_q[slot];
+      result_port[slot] = context_id[0];
+      result_entry[slot] = held_entry_q[context_id];
+      hold_request[slot] = result_valid_q[slot] && match && !held && !chain_end;
+      slot_push_held[slot] = held;
+      slot_push[slot] = result_valid_q[slot] &&
+          ((match && !held && !hold_grant[slot]) || (held && (match || chain_end)));
+      slot_push_last[slot] = held ? (!match && chain_end) : chain_end;
+      slot_accepted[slot] = !slot_push[slot] || token_queue_ready[context_id[0]];
+      hold_write[slot] = result_valid_q[slot] && match && slot_accepted[slot] &&
+          (held || hold_grant[slot]);
+      hold_write_entry[slot] = held ? held_entry_q[context_id] : hold_grant_entry[slot];
+      hold_slot_release[slot] = result_valid_q[slot] && held && !match && chain_end &&
+          slot_accepted[slot];
+    end
+  end
+
+  lhj_bp_probe_hold #(
+      .SLOTS_PER_CYCLE(SLOTS_PER_CYCLE),
+      .ENTRIES        (HOLD_ENTRIES)
+  ) u_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (abort_i),
+      .request_i     (hold_request),
+      .request_port_i(result_port),
+      .grant_o       (hold_grant),
+      .grant_entry_o (hold_grant_entry),
+      .write_i       (hold_write),
+      .write_port_i  (result_port),
+      .write_entry_i (hold_write_entry),
+      .write_tuple_i (result_tuple_q),
+      .slot_release_i(hold_slot_release),
+      .slot_port_i   (result_port),
+      .slot_entry_i  (result_entry),
+      .port_release_i(hold_port_release),
+      .port_entry_i  (hold_port_entry),
+      .slot_tuple_o  (held_slot_tuple),
+      .port_tuple_o  (held_port_tuple),
+      .empty_o       (hold_empty)
+  );
+
+  // Offer tokens, hop results first and then one side token per port
+  // The side token releases a held last match, or else sends a DEFER or RETIRE.
+  always_comb begin
+    token_push = '0;
+    token_in = '0;
+    hold_port_release = '0;
+    hold_port_entry = '0;
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic logic [CONTEXTS-1:0] parity = {(CONTEXTS / 2) {(port == 0) ? 2'b01 : 2'b10}};
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        token_push[port][slot] = slot_push[slot] && (result_port[slot] == 1'(port));
+        token_in[port][slot] = '{
+            context_id: result_context_q[slot],
+            kind: TOKEN_MATCH,
+            last: slot_push_last[slot],
+            build_tuple: slot_push_held[slot] ? held_slot_tuple[slot] : result_tuple_q[slot]
+        };
+      end
+      release_pick[port] = pick_context(held_q & held_last_q & parity, side_pointer_q[port]);
+      signal_pick[port] = pick_context(signal_q & parity, side_pointer_q[port]);
+      hold_port_entry[port] = held_entry_q[release_pick[port].index];
+      token_push[port][SLOTS_PER_CYCLE] = (release_pick[port].found || signal_pick[port].found) &&
+          !abort_i;
+      side_accepted[port] = token_push[port][SLOTS_PER_CYCLE] && token_queue_ready[port];
+      if (release_pick[port].found) begin
+        hold_port_release[port] = side_accepted[port];
+        token_in[port][SLOTS_PER_CYCLE] = '{
+            context_id: release_pick[port].index,
+            kind: TOKEN_MATCH,
+            last: 1'b1,
+            build_tuple: held_port_tuple[port]
+        };
+      end else begin
+        token_in[port][SLOTS_PER_CYCLE] = '{
+            context_id: signal_pick[port].index,
+            kind: signal_defer_q[signal_pick[port].index] ? TOKEN_DEFER : TOKEN_RETIRE,
+            last: signal_last_q[signal_pick[port].index],
+            build_tuple: '0
+        };
+      end
+    end
+  end
+
+  for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_token_queue
+    lhj_mwq #(
+        .data_t(token_t),
+        .PUSH  (TOKEN_PUSH),
+        .DEPTH (TOKEN_QUEUE_DEPTH)
+    ) u_token_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (abort_i),
+        .in_valid_i (token_push[port]),
+        .in_data_i  (token_in[port]),
+        .in_ready_o (token_queue_ready[port]),
+        .out_valid_o(token_valid_o[port]),
+        .out_ready_i(token_ready_i[port]),
+        .out_data_o (token_o[port]),
+        .count_o    (token_count[port])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_pointer_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+        if (side_accepted[port]) begin
+          side_pointer_q[port] <= token_in[port][SLOTS_PER_CYCLE].context_id + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the contexts
+  // Every event below touches a context in a different state, so no two of
+  // them meet on one context in a cycle.
+  always_comb begin
+    free_d = free_q;
+    hop_wait_d = hop_wait_q;
+    hop_busy_d = hop_busy_q;
+    signal_d = signal_q;
+    signal_defer_d = signal_defer_q;
+    signal_last_d = signal_last_q;
+    sent_d = sent_q;
+    held_d = held_q;
+    held_last_d = held_last_q;
+    held_entry_d = held_entry_q;
+    context_node_d = context_node_q;
+    context_bank_d = context_bank_q;
+    self_free = '0;
+    emit_free = '0;
+    hop_issue_mask = '0;
+
+    // Take candidates out of the free set and clear new contexts
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (candidate_valid_d[group] && (!candidate_valid_q[group] || candidate_used[group])) begin
+        free_d[candidate_d[group]] = 1'b0;
+      end
+      if (candidate_used[group]) sent_d[candidate_q[group]] = 1'b0;
+    end
+
+    // Return contexts from emit
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      if (context_free_valid_i[port]) emit_free[context_free_i[port]] = 1'b1;
+    end
+
+    // Act on head entries
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic [CONTEXT_W-1:0] context_id = decide_context_q[slot];
+      automatic head_entry_t entry = decide_entry_q[slot];
+      automatic logic current = (entry.number == table_number_i);
+      automatic logic flag = current && entry.flag;
+      automatic logic has_node = current && entry.has_node;
+      if (decide_valid_q[slot]) begin
+        context_node_d[context_id] = entry.node;
+        context_bank_d[context_id] = node_bank(entry.node, build_size_i);
+        if (flag) begin
+          signal_d[context_id] = 1'b1;
+          signal_defer_d[context_id] = 1'b1;
+          signal_last_d[context_id] = !has_node;
+        end else if (has_node) begin
+          hop_wait_d[context_id] = 1'b1;
+        end else begin
+          self_free[context_id] = 1'b1;
+        end
+      end
+    end
+
+    // Send side tokens, and walk on after a DEFER
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      if (side_accepted[port] && release_pick[port].found) begin
+        held_d[release_pick[port].index] = 1'b0;
+      end else if (side_accepted[port]) begin
+        automatic logic [CONTEXT_W-1:0] context_id = signal_pick[port].index;
+        signal_d[context_id] = 1'b0;
+        sent_d[context_id]   = 1'b1;
+        if (signal_defer_q[context_id] && !signal_last_q[context_id]) begin
+          hop_wait_d[context_id] = 1'b1;
+        end
+      end
+    end
+
+    // Hand waiting contexts to their bank candidates
+    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
+      if ((!bank_valid_q[bank] || bank_pop[bank]) && bank_valid_d[bank]) begin
+        hop_wait_d[bank_context_d[bank]] = 1'b0;
+      end
+    end
+
+    // Mark hops in flight
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      if (slot_issue[slot]) begin
+        hop_issue_mask[slot_issue_context[slot]] = 1'b1;
+        hop_busy_d[slot_issue_context[slot]] = 1'b1;
+      end
+    end
+
+    // Act on hop results
+    // A result whose token does not fit is read again later from the same
+    // node, so no token is lost and the order of a context's tokens holds.
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic [CONTEXT_W-1:0] context_id = result_context_q[slot];
+      automatic logic held = held_q[context_id];
+      automatic logic match = result_match_q[slot];
+      automatic logic chain_end = result_end_q[slot];
+      if (result_valid_q[slot]) begin
+        hop_busy_d[context_id] = 1'b0;
+        if (!slot_accepted[slot]) begin
+          hop_wait_d[context_id] = 1'b1;
+        end else begin
+          if (slot_push[slot]) sent_d[context_id] = 1'b1;
+          if (match && !held && hold_grant[slot]) begin
+            held_d[context_id] = 1'b1;
+            held_last_d[context_id] = 1'b0;
+            held_entry_d[context_id] = hold_grant_entry[slot];
+          end
+          if (held && !match && chain_end) held_d[context_id] = 1'b0;
+          if (held && match && chain_end) held_last_d[context_id] = 1'b1;
+          if (!chain_end) begin
+            context_node_d[context_id] = result_next_q[slot];
+            context_bank_d[context_id] = node_bank(result_next_q[slot], build_size_i);
+            hop_wait_d[context_id] = 1'b1;
+          end else if (!match && !held && sent_q[context_id]) begin
+            signal_d[context_id] = 1'b1;
+            signal_defer_d[context_id] = 1'b0;
+            signal_last_d[context_id] = 1'b1;
+          end else if (!match && !held) begin
+            self_free[context_id] = 1'b1;
+          end
+        end
+      end
+    end
+
+    free_d = free_d | self_free | emit_free;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      hop_wait_q <= '0;
+      hop_busy_q <= '0;
+      signal_q <= '0;
+      signal_defer_q <= '0;
+      signal_last_q <= '0;
+      sent_q <= '0;
+      held_q <= '0;
+      held_last_q <= '0;
+      held_entry_q <= '0;
+      context_node_q <= '0;
+      context_bank_q <= '0;
+    end else if (abort_i) begin
+      free_q <= '1;
+      hop_wait_q <= '0;
+      hop_busy_q <= '0;
+      signal_q <= '0;
+      sent_q <= '0;
+      held_q <= '0;
+    end else begin
+      free_q <= free_d;
+      hop_wait_q <= hop_wait_d;
+      hop_busy_q <= hop_busy_d;
+      signal_q <= signal_d;
+      signal_defer_q <= signal_defer_d;
+      signal_last_q <= signal_last_d;
+      sent_q <= sent_d;
+      held_q <= held_d;
+      held_last_q <= held_last_d;
+      held_entry_q <= held_entry_d;
+      context_node_q <= context_node_d;
+      context_bank_q <= context_bank_d;
+    end
+  end
+
+  // Report the end of the phase
+  assign done_o = last_taken_q && !in_valid_q && all_free && !abort_i;
+  assign idle_o = !in_valid_q && all_free;
+
+  // Assertions
+  logic [CONTEXTS-1:0] owned;
+  assign owned = ~free_q & ~candidate_mask;
+
+  `LHJ_ASSERT(AllocateCandidate_A, (allocate_mask & ~candidate_mask) == '0)
+  `LHJ_ASSERT(AllocateClean_A,
+              (allocate_mask & (hop_wait_q | hop_busy_q | signal_q | held_q | free_q)) == '0)
+  `LHJ_ASSERT(HoldsEmptyWhenIdle_A, idle_o |-> hold_empty)
+  `LHJ_ASSERT(CandidateNotFree_A, (candidate_mask & free_q) == '0)
+  `LHJ_ASSERT(EmitFreesOwned_A, !abort_i |-> (emit_free & ~owned) == '0)
+  `LHJ_ASSERT(SelfFreesOwned_A, !abort_i |-> (self_free & ~owned) == '0)
+  `LHJ_ASSERT(OneFreePerContext_A, !abort_i |-> (self_free & emit_free) == '0)
+  `LHJ_ASSERT(OneHopPerContext_A, (hop_issue_mask & hop_busy_q) == '0)
+  `LHJ_ASSERT(HopOfOwnedContext_A, (hop_issue_mask & ~owned) == '0)
+  `LHJ_ASSERT(BeatKnown_A, beat_valid_i |-> !$isunknown(beat_i.lane_valid))
+  `LHJ_ASSERT(WideFirstHalfNotLast_A, in_consume && wide && !wide_second |-> !in_beat_q.last)
+
+  for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_head_queue_check
+    `LHJ_ASSERT(HeadPushWhenReady_A, head_queue_push[bank] != '0 |-> head_queue_ready[bank])
+  end
+
+  for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_token_check
+    `LHJ_ASSERT(TokenHeld_A,
+                token_valid_o[port] && !token_ready_i[port] && !abort_i
+                |=> abort_i || (token_valid_o[port] && $stable(
+                    token_o[port]
+                )))
+    `LHJ_ASSERT(TokenOnItsPort_A, token_valid_o[port] |-> token_o[port].context_id[0] == 1'(port))
+    `LHJ_ASSERT_KNOWN(TokenKnown_A, token_valid_o[port], token_o[port].context_id)
+  end
+
+  for (genvar first = 0; first < SLOTS_PER_CYCLE; first++) begin : gen_slot_check
+    for (genvar second = first + 1; second < SLOTS_PER_CYCLE; second++) begin : gen_pair
+      `LHJ_ASSERT(DistinctSlotBanks_A,
+                  hop_valid_q[0][first] && hop_valid_q[0][second]
+                  |-> {hop_select_q[0][first], 2'(first)} != {hop_select_q[0][second], 2'(second)})
+      `LHJ_ASSERT(DistinctSlotContexts_A,
+                  hop_valid_q[0][first] && hop_valid_q[0][second]
+                  |-> hop_context_q[0][first] != hop_context_q[0][second])
+    end
+  end
+
+  `LHJ_COVER(AllSlotsBusy_C, hop_valid_q[0] == '1)
+  `LHJ_COVER(MatchReplayed_C,
+             result_valid_q[0] && result_match_q[0] && !token_queue_ready[result_context_q[0][0]])
+  `LHJ_COVER(PoolEmpty_C, in_valid_q && !contexts_ok)
 
 endmodule

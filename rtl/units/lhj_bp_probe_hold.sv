@@ -1,0 +1,125 @@
+// Probe held match buffers
+
+`include "lhj_assert.svh"
+
+module lhj_bp_probe_hold
+  import lhj_pkg::*;
+  import lhj_bp_pkg::*;
+#(
+    parameter int unsigned SLOTS_PER_CYCLE = 4,
+    parameter int unsigned ENTRIES = 8,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Entries asked for by the hop slots, granted from this cycle's free set
+    input  logic [SLOTS_PER_CYCLE-1:0]              request_i,
+    input  logic [SLOTS_PER_CYCLE-1:0]              request_port_i,
+    output logic [SLOTS_PER_CYCLE-1:0]              grant_o,
+    output logic [SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] grant_entry_o,
+
+    // Tuple writes, by new holders and by holders that replace their tuple
+    input logic [SLOTS_PER_CYCLE-1:0]              write_i,
+    input logic [SLOTS_PER_CYCLE-1:0]              write_port_i,
+    input logic [SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] write_entry_i,
+    input logic [SLOTS_PER_CYCLE-1:0][  ROW_W-1:0] write_tuple_i,
+
+    // Releases from the hop slots and from the release path of each port
+    input logic [SLOTS_PER_CYCLE-1:0]              slot_release_i,
+    input logic [SLOTS_PER_CYCLE-1:0]              slot_port_i,
+    input logic [SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] slot_entry_i,
+    input logic [    TOKEN_PORTS-1:0]              port_release_i,
+    input logic [    TOKEN_PORTS-1:0][ENTRY_W-1:0] port_entry_i,
+
+    // Held tuples of the entries named above
+    output logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_tuple_o,
+    output logic [    TOKEN_PORTS-1:0][ROW_W-1:0] port_tuple_o,
+
+    output logic empty_o
+);
+
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
+  logic [ROW_W-1:0] tuple_q[TOKEN_PORTS][ENTRIES];
+
+  // Grant the k-th free entry of a port to its k-th request
+  always_comb begin
+    grant_o = '0;
+    grant_entry_o = '0;
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic int unsigned rank = 0;
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        if (request_i[slot] && (request_port_i[slot] == 1'(port))) begin
+          automatic int unsigned seen = 0;
+          for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+            if (!valid_q[port][entry]) begin
+              if (seen == rank) begin
+                grant_o[slot] = 1'b1;
+                grant_entry_o[slot] = ENTRY_W'(entry);
+              end
+              seen++;
+            end
+          end
+          rank++;
+        end
+      end
+    end
+  end
+
+  // Update the valid bits
+  always_comb begin
+    valid_d = valid_q;
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      if (slot_release_i[slot]) valid_d[slot_port_i[slot]][slot_entry_i[slot]] = 1'b0;
+      if (grant_o[slot]) valid_d[request_port_i[slot]][grant_entry_o[slot]] = 1'b1;
+    end
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      if (port_release_i[port]) valid_d[port][port_entry_i[port]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // Write tuples
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      if (write_i[slot]) tuple_q[write_port_i[slot]][write_entry_i[slot]] <= write_tuple_i[slot];
+    end
+  end
+
+  // Read held tuples
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      slot_tuple_o[slot] = tuple_q[slot_port_i[slot]][slot_entry_i[slot]];
+    end
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      port_tuple_o[port] = tuple_q[port][port_entry_i[port]];
+    end
+  end
+
+  assign empty_o = (valid_q == '0);
+
+  // Check that only held entries are released and only free ones granted
+  for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_check
+    `LHJ_ASSERT(ReleaseHeld_A,
+                slot_release_i[slot] && !clear_i |-> valid_q[slot_port_i[slot]][slot_entry_i[slot]])
+    `LHJ_ASSERT(WriteHeldOrGranted_A,
+                write_i[slot] && !clear_i |-> valid_q[write_port_i[slot]][write_entry_i[slot]] ||
+                grant_o[slot])
+  end
+  for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_port_check
+    `LHJ_ASSERT(PortReleaseHeld_A,
+                port_release_i[port] && !clear_i |-> valid_q[port][port_entry_i[port]])
+  end
+
+endmodule
