@@ -14,9 +14,12 @@ rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
 rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
+rtl/pkg/lhj_bp_probe_pkg.sv
 rtl/units/lhj_bp_probe_store.sv
 rtl/units/lhj_bp_probe_match.sv
 rtl/units/lhj_bp_probe_hold.sv
+rtl/units/lhj_bp_probe_head.sv
+rtl/units/lhj_bp_probe_hop.sv
 rtl/units/lhj_bp_probe.sv
 rtl/units/lhj_bp_emit.sv
 rtl/units/lhj_bp_wr.sv

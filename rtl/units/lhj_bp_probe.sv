@@ -5,6 +5,7 @@
 module lhj_bp_probe
   import lhj_pkg::*;
   import lhj_bp_pkg::*;
+  import lhj_bp_probe_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -47,23 +48,14 @@ module lhj_bp_probe
     input  logic [TOKEN_PORTS-1:0][CONTEXT_W-1:0] context_free_i
 );
 
-  // Slots and queues
-  // Slot k serves the banks whose number is k mod 4, so the four slots of a
-  // cycle always read four distinct banks.
-  localparam int unsigned SLOTS_PER_CYCLE = 4;
-  localparam int unsigned SLOT_BANKS = NODE_BANKS / SLOTS_PER_CYCLE;
-  localparam int unsigned SELECT_W = $clog2(SLOT_BANKS);
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = CONTEXTS / GROUPS;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
   localparam int unsigned START_W = $clog2(LANES);
   localparam int unsigned COLUMNS = ROW_W / LANE_W;
-  localparam int unsigned HEAD_QUEUE_DEPTH = 8;
   localparam int unsigned TOKEN_PUSH = SLOTS_PER_CYCLE + 1;
   localparam int unsigned TOKEN_QUEUE_DEPTH = 8;
   localparam int unsigned TOKEN_COUNT_W = $clog2(TOKEN_QUEUE_DEPTH + 1);
-  localparam int unsigned HOP_STAGES = 3;
-  localparam int unsigned HEAD_STAGES = 3;
 
   // A walk holds back its latest match until it knows whether another
   // follows, so that most walks end with a MATCH marked last and need no
@@ -73,21 +65,6 @@ module lhj_bp_probe
 
   // Hops stop issuing for a port once its token queue holds this many
   localparam int unsigned PORT_OPEN_LIMIT = 4;
-
-  typedef struct packed {
-    logic [CONTEXT_W-1:0]  context_id;
-    logic [HEAD_ROW_W-1:0] row;
-  } head_request_t;
-
-  typedef struct packed {
-    logic found;
-    logic [CONTEXT_W-1:0] index;
-  } context_pick_t;
-
-  typedef struct packed {
-    logic found;
-    logic [SELECT_W-1:0] index;
-  } select_pick_t;
 
   // Beat stage
   logic in_valid_q;
@@ -118,25 +95,15 @@ module lhj_bp_probe
   logic contexts_ok;
   logic all_free;
 
-  // Head requests and slots
+  // Head lookups
   logic [LANES-1:0] head_push;
   logic [LANES-1:0][CONTEXT_W-1:0] head_push_context;
   logic [LANES-1:0][BUCKET_W-1:0] head_push_bucket;
   logic heads_ok;
-  logic [TABLE_BANKS-1:0][LANES-1:0] head_queue_push;
-  head_request_t [TABLE_BANKS-1:0][LANES-1:0] head_queue_in;
-  logic [TABLE_BANKS-1:0] head_queue_ready;
-  logic [TABLE_BANKS-1:0] head_queue_valid;
-  logic [TABLE_BANKS-1:0] head_queue_pop;
-  head_request_t [TABLE_BANKS-1:0] head_queue_out;
-  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0] head_valid_q;
-  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] head_select_q;
-  logic [HEAD_STAGES-1:0][SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] head_context_q;
-  logic [SLOTS_PER_CYCLE-1:0][HEAD_ROW_W-1:0] head_row_q;
-  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] head_pointer_q;
-  logic [SLOTS_PER_CYCLE-1:0] decide_valid_q;
-  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] decide_context_q;
-  head_entry_t [SLOTS_PER_CYCLE-1:0] decide_entry_q;
+  logic [TABLE_BANKS-1:0] head_bank_ready;
+  logic [SLOTS_PER_CYCLE-1:0] entry_valid;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] entry_context;
+  head_entry_t [SLOTS_PER_CYCLE-1:0] entry;
 
   // Context state
   logic [CONTEXTS-1:0][NODE_W-1:0] context_node_q;
@@ -159,36 +126,10 @@ module lhj_bp_probe
   logic [CONTEXTS-1:0] emit_free;
   logic [CONTEXTS-1:0] hop_issue_mask;
 
-  // Bank candidates and hop slots
-  logic [NODE_BANKS-1:0] bank_valid_q;
-  logic [NODE_BANKS-1:0] bank_valid_d;
-  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_context_q;
-  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_context_d;
-  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_q;
-  logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_d;
-  logic [NODE_BANKS-1:0] bank_pop;
-  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_pointer_q;
-  logic [SLOTS_PER_CYCLE-1:0] slot_issue;
-  logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_issue_select;
-  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] slot_issue_context;
-  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0] hop_valid_q;
-  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] hop_select_q;
-  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] hop_context_q;
-  logic [HOP_STAGES-1:0][SLOTS_PER_CYCLE-1:0][NODE_W-1:0] hop_node_q;
-  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] hop_key;
-  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] hop_key_q;
-
-  // Compare stage
-  logic [SLOTS_PER_CYCLE-1:0] compare_valid_q;
-  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] compare_context_q;
-  logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] compare_node_q;
-  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] compare_key_q;
-  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] compare_row_q;
-  logic [SLOTS_PER_CYCLE-1:0][LINK_ROW_W-1:0] compare_links_q;
-  logic [SLOTS_PER_CYCLE-1:0] compare_match;
-  logic [SLOTS_PER_CYCLE-1:0] compare_end;
-  logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] compare_next;
-  logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] compare_tuple;
+  // Hops
+  logic [CONTEXTS-1:0] hop_taken;
+  logic [SLOTS_PER_CYCLE-1:0][CONTEXT_W-1:0] key_read;
+  logic [SLOTS_PER_CYCLE-1:0][LANE_W-1:0] key;
 
   // Result stage
   logic [SLOTS_PER_CYCLE-1:0] result_valid_q;
@@ -241,34 +182,6 @@ module lhj_bp_probe
   logic [LANES-1:0] start_valid;
   logic [LANES-1:0][START_W-1:0] start_lane;
   logic [LANES-1:0][LANE_W-1:0] start_key;
-
-  // Pick the first request at or after start, wrapping around
-  function automatic context_pick_t pick_context(logic [CONTEXTS-1:0] request,
-                                                 logic [CONTEXT_W-1:0] start);
-    logic [CONTEXTS-1:0] upper;
-    context_pick_t pick;
-    upper = request & ~((CONTEXTS'(1) << start) - CONTEXTS'(1));
-    pick  = '0;
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (request[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
-    end
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (upper[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
-    end
-    return pick;
-  endfunction
-
-  function automatic select_pick_t pick_select(logic [SLOT_BANKS-1:0] request,
-                                               logic [SELECT_W-1:0] start);
-    select_pick_t pick;
-    pick = '0;
-    for (int offset = SLOT_BANKS - 1; offset >= 0; offset--) begin
-      if (request[SELECT_W'(offset)+start]) begin
-        pick = '{found: 1'b1, index: SELECT_W'(offset) + start};
-      end
-    end
-    return pick;
-  endfunction
 
   // Take beats, and drop them while aborting
   assign beat_ready_o = abort_i || !in_valid_q || in_consume;
@@ -359,26 +272,13 @@ module lhj_bp_probe
   always_comb begin
     heads_ok = 1'b1;
     for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
-      if (head_push[tuple] && !head_queue_ready[head_bank(head_push_bucket[tuple])]) begin
+      if (head_push[tuple] && !head_bank_ready[head_bank(head_push_bucket[tuple])]) begin
         heads_ok = 1'b0;
       end
     end
   end
 
   assign in_consume = in_valid_q && !abort_i && contexts_ok && heads_ok;
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
-      for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
-        head_queue_push[bank][tuple] = in_consume && head_push[tuple] &&
-            (head_bank(head_push_bucket[tuple]) == TABLE_BANK_W'(bank));
-        head_queue_in[bank][tuple] = '{
-            context_id: head_push_context[tuple],
-            row: head_row(head_push_bucket[tuple])
-        };
-      end
-    end
-  end
 
   // Remember the context of a 64-byte tuple for its second beat
   always_ff @(posedge clk_i) begin
@@ -422,8 +322,8 @@ module lhj_bp_probe
       .start_context_i(tuple_context),
       .start_lane_i   (start_lane),
       .start_key_i    (start_key),
-      .key_read_i     (hop_context_q[0]),
-      .key_o          (hop_key),
+      .key_read_i     (key_read),
+      .key_o          (key),
       .tuple_read_i   (context_read_i),
       .tuple_o        (context_tuple_o)
   );
@@ -474,239 +374,54 @@ module lhj_bp_probe
     end
   end
 
-  // Queue head lookups per bank
-  for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_head_queue
-    lhj_mwq #(
-        .data_t(head_request_t),
-        .PUSH  (LANES),
-        .DEPTH (HEAD_QUEUE_DEPTH)
-    ) u_head_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (abort_i),
-        .in_valid_i (head_queue_push[bank]),
-        .in_data_i  (head_queue_in[bank]),
-        .in_ready_o (head_queue_ready[bank]),
-        .out_valid_o(head_queue_valid[bank]),
-        .out_ready_i(head_queue_pop[bank]),
-        .out_data_o (head_queue_out[bank]),
-        .count_o    ()
-    );
-  end
+  lhj_bp_probe_head u_head (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .push_i           (head_push & {LANES{in_consume}}),
+      .push_context_i   (head_push_context),
+      .push_bucket_i    (head_push_bucket),
+      .bank_ready_o     (head_bank_ready),
+      .head_read_valid_o(head_read_valid_o),
+      .head_read_row_o  (head_read_row_o),
+      .head_rdata_i     (head_rdata_i),
+      .entry_valid_o    (entry_valid),
+      .entry_context_o  (entry_context),
+      .entry_o          (entry)
+  );
 
-  // Fill the head slots from their banks in turn
-  always_comb begin
-    head_queue_pop = '0;
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [SLOT_BANKS-1:0] request;
-      automatic select_pick_t pick;
-      for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
-        request[select] = head_queue_valid[select*SLOTS_PER_CYCLE+slot];
-      end
-      pick = pick_select(request, head_pointer_q[slot]);
-      if (pick.found && !abort_i) begin
-        head_queue_pop[32'(pick.index)*SLOTS_PER_CYCLE+slot] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= '0;
-      head_select_q <= '0;
-      head_context_q <= '0;
-      head_row_q <= '0;
-      head_pointer_q <= '0;
-      decide_valid_q <= '0;
-      decide_context_q <= '0;
-      decide_entry_q <= '0;
-    end else if (abort_i) begin
-      head_valid_q   <= '0;
-      decide_valid_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-        automatic logic popped = 1'b0;
-        for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
-          automatic int unsigned bank = select * SLOTS_PER_CYCLE + slot;
-          if (head_queue_pop[bank]) begin
-            popped = 1'b1;
-            head_select_q[0][slot] <= SELECT_W'(select);
-            head_context_q[0][slot] <= head_queue_out[bank].context_id;
-            head_row_q[slot] <= head_queue_out[bank].row;
-            head_pointer_q[slot] <= SELECT_W'(select + 1);
-          end
-        end
-        head_valid_q[0][slot] <= popped;
-      end
-      for (int unsigned stage = 1; stage < HEAD_STAGES; stage++) begin
-        head_valid_q[stage]   <= head_valid_q[stage-1];
-        head_select_q[stage]  <= head_select_q[stage-1];
-        head_context_q[stage] <= head_context_q[stage-1];
-      end
-
-      // Capture the entry two cycles after the request
-      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-        decide_valid_q[slot] <= head_valid_q[HEAD_STAGES-1][slot];
-        decide_context_q[slot] <= head_context_q[HEAD_STAGES-1][slot];
-        decide_entry_q[slot] <=
-            head_rdata_i[32'(head_select_q[HEAD_STAGES-1][slot])*SLOTS_PER_CYCLE+slot];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
-      head_read_valid_o[bank] = head_valid_q[0][bank%SLOTS_PER_CYCLE] &&
-          (head_select_q[0][bank%SLOTS_PER_CYCLE] == SELECT_W'(bank / SLOTS_PER_CYCLE));
-      head_read_row_o[bank] = head_row_q[bank%SLOTS_PER_CYCLE];
-    end
-  end
-
-  // Refill the bank candidates from the waiting contexts
-  // A bank keeps one chosen context ready for its slot, and the waiting
-  // contexts of a bank are served in turn from a rotating start, so a long
-  // chain gets no more than its share of the bank.
-  always_comb begin
-    bank_valid_d   = bank_valid_q;
-    bank_context_d = bank_context_q;
-    bank_pointer_d = bank_pointer_q;
-    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
-      if (!bank_valid_q[bank] || bank_pop[bank]) begin
-        automatic logic [CONTEXTS-1:0] request;
-        automatic context_pick_t pick;
-        for (int unsigned context_id = 0; context_id < CONTEXTS; context_id++) begin
-          request[context_id] = hop_wait_q[context_id] &&
-              (context_bank_q[context_id] == NODE_BANK_W'(bank));
-        end
-        pick = pick_context(request, bank_pointer_q[bank]);
-        bank_valid_d[bank] = pick.found;
-        bank_context_d[bank] = pick.index;
-        if (pick.found) bank_pointer_d[bank] = pick.index + 1'b1;
-      end
-    end
-  end
-
-  // Fill the hop slots, holding back contexts of a port whose queue is filling
+  // Hold back contexts of a port whose token queue is filling
   always_comb begin
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       port_open[port] = (token_count[port] < TOKEN_COUNT_W'(PORT_OPEN_LIMIT));
     end
   end
 
-  always_comb begin
-    bank_pop = '0;
-    slot_issue = '0;
-    slot_issue_select = '0;
-    slot_issue_context = '0;
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [SLOT_BANKS-1:0] request;
-      automatic select_pick_t pick;
-      for (int unsigned select = 0; select < SLOT_BANKS; select++) begin
-        automatic int unsigned bank = select * SLOTS_PER_CYCLE + slot;
-        request[select] = bank_valid_q[bank] && port_open[bank_context_q[bank][0]];
-      end
-      pick = pick_select(request, slot_pointer_q[slot]);
-      if (pick.found && !abort_i) begin
-        slot_issue[slot] = 1'b1;
-        slot_issue_select[slot] = pick.index;
-        slot_issue_context[slot] = bank_context_q[32'(pick.index)*SLOTS_PER_CYCLE+slot];
-        bank_pop[32'(pick.index)*SLOTS_PER_CYCLE+slot] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_valid_q <= '0;
-      bank_context_q <= '0;
-      bank_pointer_q <= '0;
-      slot_pointer_q <= '0;
-      hop_valid_q <= '0;
-      hop_select_q <= '0;
-      hop_context_q <= '0;
-      hop_node_q <= '0;
-    end else if (abort_i) begin
-      bank_valid_q <= '0;
-      hop_valid_q  <= '0;
-    end else begin
-      bank_valid_q   <= bank_valid_d;
-      bank_context_q <= bank_context_d;
-      bank_pointer_q <= bank_pointer_d;
-      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-        hop_valid_q[0][slot] <= slot_issue[slot];
-        if (slot_issue[slot]) begin
-          slot_pointer_q[slot] <= slot_issue_select[slot] + 1'b1;
-          hop_select_q[0][slot] <= slot_issue_select[slot];
-          hop_context_q[0][slot] <= slot_issue_context[slot];
-          hop_node_q[0][slot] <= context_node_q[slot_issue_context[slot]];
-        end
-      end
-      for (int unsigned stage = 1; stage < HOP_STAGES; stage++) begin
-        hop_valid_q[stage]   <= hop_valid_q[stage-1];
-        hop_select_q[stage]  <= hop_select_q[stage-1];
-        hop_context_q[stage] <= hop_context_q[stage-1];
-        hop_node_q[stage]    <= hop_node_q[stage-1];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
-      node_read_valid_o[bank] = hop_valid_q[0][bank%SLOTS_PER_CYCLE] &&
-          (hop_select_q[0][bank%SLOTS_PER_CYCLE] == SELECT_W'(bank / SLOTS_PER_CYCLE));
-      node_read_row_o[bank] = node_row(hop_node_q[0][bank%SLOTS_PER_CYCLE], build_size_i);
-    end
-  end
-
-  // Capture the probe key a cycle after the request, and the row a cycle later
-  always_ff @(posedge clk_i) begin
-    hop_key_q <= hop_key;
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic int unsigned bank = 32'(hop_select_q[HOP_STAGES-1][slot]) * SLOTS_PER_CYCLE + slot;
-      compare_context_q[slot] <= hop_context_q[HOP_STAGES-1][slot];
-      compare_node_q[slot] <= hop_node_q[HOP_STAGES-1][slot];
-      compare_key_q[slot] <= hop_key_q[slot];
-      compare_row_q[slot] <= node_rdata_i[bank];
-      compare_links_q[slot] <= link_rdata_i[bank];
-    end
-  end
-
-  // Compare the node with the probe key
-  for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_match
-    lhj_bp_probe_match u_match (
-        .build_size_i (build_size_i),
-        .key_width_i  (key_width_i),
-        .node_i       (compare_node_q[slot]),
-        .key_i        (compare_key_q[slot]),
-        .row_i        (compare_row_q[slot]),
-        .links_i      (compare_links_q[slot]),
-        .match_o      (compare_match[slot]),
-        .end_o        (compare_end[slot]),
-        .next_o       (compare_next[slot]),
-        .build_tuple_o(compare_tuple[slot])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_valid_q <= '0;
-      result_valid_q  <= '0;
-    end else if (abort_i) begin
-      compare_valid_q <= '0;
-      result_valid_q  <= '0;
-    end else begin
-      compare_valid_q <= hop_valid_q[HOP_STAGES-1];
-      result_valid_q  <= compare_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    result_context_q <= compare_context_q;
-    result_match_q <= compare_match;
-    result_end_q <= compare_end;
-    result_next_q <= compare_next;
-    result_tuple_q <= compare_tuple;
-  end
+  lhj_bp_probe_hop u_hop (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .build_size_i     (build_size_i),
+      .key_width_i      (key_width_i),
+      .wait_i           (hop_wait_q),
+      .bank_i           (context_bank_q),
+      .node_i           (context_node_q),
+      .port_open_i      (port_open),
+      .taken_o          (hop_taken),
+      .issue_o          (hop_issue_mask),
+      .node_read_valid_o(node_read_valid_o),
+      .node_read_row_o  (node_read_row_o),
+      .node_rdata_i     (node_rdata_i),
+      .link_rdata_i     (link_rdata_i),
+      .key_read_o       (key_read),
+      .key_i            (key),
+      .result_valid_o   (result_valid_q),
+      .result_context_o (result_context_q),
+      .result_match_o   (result_match_q),
+      .result_end_o     (result_end_q),
+      .result_next_o    (result_next_q),
+      .result_tuple_o   (result_tuple_q)
+  );
 
   // Decide what each hop result sends
   // A match is held when an entry is free and the chain goes on. A result of
@@ -851,7 +566,6 @@ module lhj_bp_probe
     context_bank_d = context_bank_q;
     self_free = '0;
     emit_free = '0;
-    hop_issue_mask = '0;
 
     // Take candidates out of the free set and clear new contexts
     for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -868,14 +582,13 @@ module lhj_bp_probe
 
     // Act on head entries
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [CONTEXT_W-1:0] context_id = decide_context_q[slot];
-      automatic head_entry_t entry = decide_entry_q[slot];
-      automatic logic current = (entry.number == table_number_i);
-      automatic logic flag = current && entry.flag;
-      automatic logic has_node = current && entry.has_node;
-      if (decide_valid_q[slot]) begin
-        context_node_d[context_id] = entry.node;
-        context_bank_d[context_id] = node_bank(entry.node, build_size_i);
+      automatic logic [CONTEXT_W-1:0] context_id = entry_context[slot];
+      automatic logic current = (entry[slot].number == table_number_i);
+      automatic logic flag = current && entry[slot].flag;
+      automatic logic has_node = current && entry[slot].has_node;
+      if (entry_valid[slot]) begin
+        context_node_d[context_id] = entry[slot].node;
+        context_bank_d[context_id] = node_bank(entry[slot].node, build_size_i);
         if (flag) begin
           signal_d[context_id] = 1'b1;
           signal_defer_d[context_id] = 1'b1;
@@ -902,20 +615,9 @@ module lhj_bp_probe
       end
     end
 
-    // Hand waiting contexts to their bank candidates
-    for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
-      if ((!bank_valid_q[bank] || bank_pop[bank]) && bank_valid_d[bank]) begin
-        hop_wait_d[bank_context_d[bank]] = 1'b0;
-      end
-    end
-
-    // Mark hops in flight
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      if (slot_issue[slot]) begin
-        hop_issue_mask[slot_issue_context[slot]] = 1'b1;
-        hop_busy_d[slot_issue_context[slot]] = 1'b1;
-      end
-    end
+    // Hand waiting contexts to their banks and mark hops in flight
+    hop_wait_d = hop_wait_d & ~hop_taken;
+    hop_busy_d = hop_busy_d | hop_issue_mask;
 
     // Act on hop results
     // A result whose token does not fit is read again later from the same
@@ -1014,10 +716,6 @@ module lhj_bp_probe
   `LHJ_ASSERT(BeatKnown_A, beat_valid_i |-> !$isunknown(beat_i.lane_valid))
   `LHJ_ASSERT(WideFirstHalfNotLast_A, in_consume && wide && !wide_second |-> !in_beat_q.last)
 
-  for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_head_queue_check
-    `LHJ_ASSERT(HeadPushWhenReady_A, head_queue_push[bank] != '0 |-> head_queue_ready[bank])
-  end
-
   for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_token_check
     `LHJ_ASSERT(TokenHeld_A,
                 token_valid_o[port] && !token_ready_i[port] && !abort_i
@@ -1028,18 +726,6 @@ module lhj_bp_probe
     `LHJ_ASSERT_KNOWN(TokenKnown_A, token_valid_o[port], token_o[port].context_id)
   end
 
-  for (genvar first = 0; first < SLOTS_PER_CYCLE; first++) begin : gen_slot_check
-    for (genvar second = first + 1; second < SLOTS_PER_CYCLE; second++) begin : gen_pair
-      `LHJ_ASSERT(DistinctSlotBanks_A,
-                  hop_valid_q[0][first] && hop_valid_q[0][second]
-                  |-> {hop_select_q[0][first], 2'(first)} != {hop_select_q[0][second], 2'(second)})
-      `LHJ_ASSERT(DistinctSlotContexts_A,
-                  hop_valid_q[0][first] && hop_valid_q[0][second]
-                  |-> hop_context_q[0][first] != hop_context_q[0][second])
-    end
-  end
-
-  `LHJ_COVER(AllSlotsBusy_C, hop_valid_q[0] == '1)
   `LHJ_COVER(MatchReplayed_C,
              result_valid_q[0] && result_match_q[0] && !token_queue_ready[result_context_q[0][0]])
   `LHJ_COVER(PoolEmpty_C, in_valid_q && !contexts_ok)
