@@ -127,7 +127,7 @@ std::string ProbeBench::tuple_bytes(const Tuple& tuple, unsigned bytes) const {
   return text;
 }
 
-void ProbeBench::reset(unsigned cycles) {
+void ProbeBench::reset(unsigned cycles, unsigned settle) {
   running_ = false;
   start_pulse_ = false;
   abort_level_ = false;
@@ -140,7 +140,7 @@ void ProbeBench::reset(unsigned cycles) {
   top_->rst_ni = 0;
   idle_cycles(cycles);
   top_->rst_ni = 1;
-  idle_cycles(2);
+  idle_cycles(settle);
 }
 
 void ProbeBench::idle_cycles(unsigned cycles) {
@@ -360,12 +360,16 @@ RunStats ProbeBench::run(const Workload& workload, const Traffic& traffic) {
   return stats_;
 }
 
-void ProbeBench::run_until_abort(const Workload& workload, const Traffic& traffic, uint64_t tokens_before_abort) {
-  start_run(workload, traffic);
-  while (tokens_seen_ < tokens_before_abort) {
-    if (done_seen_) fail("the run finished before the abort");
+void ProbeBench::run_until_tokens(uint64_t tokens) {
+  while (tokens_seen_ < tokens) {
+    if (done_seen_) fail("the run finished before " + std::to_string(tokens) + " tokens");
     step();
   }
+}
+
+void ProbeBench::run_until_abort(const Workload& workload, const Traffic& traffic, uint64_t tokens_before_abort) {
+  start_run(workload, traffic);
+  run_until_tokens(tokens_before_abort);
   std::printf("abort: after %" PRIu64 " tokens and %zu of %zu beats\n", tokens_seen_, beat_index_, beats_.size());
   std::fflush(stdout);
 
@@ -381,6 +385,16 @@ void ProbeBench::run_until_abort(const Workload& workload, const Traffic& traffi
   for (unsigned port = 0; port < kPorts; ++port) {
     if (top_->token_valid_o & (1u << port)) fail("a token is offered after the abort");
   }
+}
+
+// Reset in the middle of the walks, and leave the next access to the first cycle after it
+void ProbeBench::run_until_reset(const Workload& workload, const Traffic& traffic, uint64_t tokens_before_reset) {
+  start_run(workload, traffic);
+  run_until_tokens(tokens_before_reset);
+  std::printf("reset: after %" PRIu64 " tokens and %zu of %zu beats\n", tokens_seen_, beat_index_, beats_.size());
+  std::fflush(stdout);
+  reset(unsigned(random_.range(1, 6)), 0);
+  if (!top_->idle_o) fail("idle_o low in the first cycle after reset");
 }
 
 // Clock and check one cycle

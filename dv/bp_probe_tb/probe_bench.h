@@ -78,10 +78,11 @@ class ProbeBench {
   ProbeBench(VerilatedContext* context, uint64_t seed);
   ~ProbeBench();
 
-  void reset(unsigned cycles = 8);
+  void reset(unsigned cycles = 8, unsigned settle = 2);
   void idle_cycles(unsigned cycles);
   RunStats run(const Workload& workload, const Traffic& traffic);
   void run_until_abort(const Workload& workload, const Traffic& traffic, uint64_t tokens_before_abort);
+  void run_until_reset(const Workload& workload, const Traffic& traffic, uint64_t tokens_before_reset);
 
   uint64_t cycle() const { return cycle_; }
   Random& random() { return random_; }
@@ -134,6 +135,7 @@ class ProbeBench {
   void build_beats(const Workload& workload, const Traffic& traffic);
   void start_run(const Workload& workload, const Traffic& traffic);
   void finish_run();
+  void run_until_tokens(uint64_t tokens);
   void clear_emit();
 
   void step();

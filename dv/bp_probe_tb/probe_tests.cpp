@@ -239,6 +239,27 @@ void test_abort_then_clean(ProbeBench& bench, Random& random) {
   }
 }
 
+// A reset in the middle of the walks, then a run from the first cycle after it
+void test_reset_then_clean(ProbeBench& bench, Random& random) {
+  for (unsigned round = 0; round < 3; ++round) {
+    Config config;
+    config.build_code = unsigned(random.below(4));
+    config.probe_code = unsigned(random.below(4));
+    config.key64 = random.chance(0.5);
+    config.bucket_bits = 6;
+    config.table_number = random_table_number(random);
+    Traffic traffic = light_traffic();
+    traffic.token_stall = 0.4;
+    traffic.stall_burst_max = 10;
+    bench.run_until_reset(make_workload(random, config, Shape{900, 800, 0.9, 8, 0.0}), traffic,
+                          random.range(5, 200));
+    config.table_number = random_table_number(random);
+    config.build_code = unsigned(random.below(4));
+    config.probe_code = unsigned(random.below(4));
+    bench.run(make_workload(random, config, Shape{500, 400, 0.7, 3, 0.1}), light_traffic());
+  }
+}
+
 // Random configurations and traffic
 void test_random(ProbeBench& bench, Random& random) {
   for (unsigned round = 0; round < 6; ++round) {
@@ -328,6 +349,7 @@ const std::vector<TestCase>& test_cases() {
       {"flagged_buckets", test_flagged_buckets},
       {"backpressure", test_backpressure},
       {"abort_then_clean", test_abort_then_clean},
+      {"reset_then_clean", test_reset_then_clean},
       {"random", test_random},
       {"rate_j2", test_rate_j2},
       {"rate_j3", test_rate_j3},
