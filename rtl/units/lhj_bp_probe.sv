@@ -222,8 +222,9 @@ module lhj_bp_probe
     tuple_count = '0;
     for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
       automatic int unsigned lane = tuple << probe_size_i[1:0];
-      tuple_valid[tuple] = (lane < LANES) && in_beat_q.lane_valid[lane] &&
-          in_beat_q.tuple_start[lane];
+      automatic logic [START_W-1:0] start = START_W'(lane);
+      tuple_valid[tuple] = (lane < LANES) && in_beat_q.lane_valid[start] &&
+          in_beat_q.tuple_start[start];
       tuple_count = tuple_count + COUNT_W'(tuple_valid[tuple]);
     end
   end

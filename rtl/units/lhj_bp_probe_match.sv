@@ -21,6 +21,7 @@ module lhj_bp_probe_match
 
   logic [2:0] slot;
   logic [OFFSET_W-1:0] offset;
+  logic [ROW_LANES-1:0][LANE_W-1:0] row_lanes;
   logic [LANE_W-1:0] build_key;
   int unsigned tuple_lanes;
 
@@ -30,11 +31,14 @@ module lhj_bp_probe_match
   assign tuple_lanes = 1 << build_size_i[1:0];
 
   // Select the build tuple
+  assign row_lanes = row_i;
+
   always_comb begin
     build_tuple_o = '0;
     for (int unsigned lane = 0; lane < ROW_LANES; lane++) begin
+      automatic logic [OFFSET_W-1:0] source = OFFSET_W'(lane) + offset;
       if (lane < tuple_lanes) begin
-        build_tuple_o[lane*LANE_W+:LANE_W] = row_i[32'(OFFSET_W'(lane)+offset)*LANE_W+:LANE_W];
+        build_tuple_o[lane*LANE_W+:LANE_W] = row_lanes[source];
       end
     end
   end
