@@ -66,6 +66,13 @@ module lhj_bp_probe
   // Hops stop issuing for a port once its token queue holds this many
   localparam int unsigned PORT_OPEN_LIMIT = 4;
 
+  typedef struct packed {
+    logic [CONTEXT_W-1:0] context_id;
+    token_kind_e          kind;
+    logic                 last;
+    logic [ROW_W/2-1:0]   low;
+  } token_low_t;
+
   // Beat stage
   logic in_valid_q;
   bucket_beat_t in_beat_q;
@@ -518,23 +525,65 @@ module lhj_bp_probe
     end
   end
 
+  // Queue tokens per port
+  // Each token is split over two queues that move together, so that no queue
+  // array passes the 4,096-bit flop limit.
   for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_token_queue
+    token_low_t [TOKEN_PUSH-1:0] low_in;
+    logic [TOKEN_PUSH-1:0][ROW_W/2-1:0] high_in;
+    token_low_t low_out;
+    logic [ROW_W/2-1:0] high_out;
+
+    for (genvar push = 0; push < TOKEN_PUSH; push++) begin : gen_split
+      assign low_in[push] = '{
+              context_id: token_in[port][push].context_id,
+              kind: token_in[port][push].kind,
+              last: token_in[port][push].last,
+              low: token_in[port][push].build_tuple[ROW_W/2-1:0]
+          };
+      assign high_in[push] = token_in[port][push].build_tuple[ROW_W-1:ROW_W/2];
+    end
+
     lhj_mwq #(
-        .data_t(token_t),
+        .data_t(token_low_t),
         .PUSH  (TOKEN_PUSH),
         .DEPTH (TOKEN_QUEUE_DEPTH)
-    ) u_token_queue (
+    ) u_low_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (abort_i),
         .in_valid_i (token_push[port]),
-        .in_data_i  (token_in[port]),
+        .in_data_i  (low_in),
         .in_ready_o (token_queue_ready[port]),
         .out_valid_o(token_valid_o[port]),
         .out_ready_i(token_ready_i[port]),
-        .out_data_o (token_o[port]),
+        .out_data_o (low_out),
         .count_o    (token_count[port])
     );
+
+    lhj_mwq #(
+        .data_t(logic [ROW_W/2-1:0]),
+        .PUSH  (TOKEN_PUSH),
+        .DEPTH (TOKEN_QUEUE_DEPTH)
+    ) u_high_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (abort_i),
+        .in_valid_i (token_push[port]),
+        .in_data_i  (high_in),
+        .in_ready_o (),
+        .out_valid_o(),
+        .out_ready_i(token_ready_i[port]),
+        .out_data_o (high_out),
+        .count_o    ()
+    );
+
+    assign token_o[port] = '{
+            context_id: low_out.context_id,
+            kind: low_out.kind,
+            last: low_out.last,
+            build_tuple: {high_out, low_out.low}
+        };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

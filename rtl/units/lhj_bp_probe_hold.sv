@@ -42,7 +42,8 @@ module lhj_bp_probe_hold
 
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
-  logic [ROW_W-1:0] tuple_q[TOKEN_PORTS][ENTRIES];
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_data;
+  logic [TOKEN_PORTS-1:0][ROW_W-1:0] port_data;
 
   // Grant the k-th free entry of a port to its k-th request
   always_comb begin
@@ -90,22 +91,31 @@ module lhj_bp_probe_hold
     end
   end
 
-  // Write tuples
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      if (write_i[slot]) tuple_q[write_port_i[slot]][write_entry_i[slot]] <= write_tuple_i[slot];
+  // Keep the tuples of each port in an array of their own
+  for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_port
+    logic [ROW_W-1:0] tuple_q[ENTRIES];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        if (write_i[slot] && (write_port_i[slot] == 1'(port))) begin
+          tuple_q[write_entry_i[slot]] <= write_tuple_i[slot];
+        end
+      end
     end
+
+    for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_slot
+      assign slot_data[port][slot] = tuple_q[slot_entry_i[slot]];
+    end
+    assign port_data[port] = tuple_q[port_entry_i[port]];
   end
 
   // Read held tuples
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      slot_tuple_o[slot] = tuple_q[slot_port_i[slot]][slot_entry_i[slot]];
-    end
-    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      port_tuple_o[port] = tuple_q[port][port_entry_i[port]];
+      slot_tuple_o[slot] = slot_data[slot_port_i[slot]][slot];
     end
   end
+  assign port_tuple_o = port_data;
 
   assign empty_o = (valid_q == '0);
 

@@ -38,16 +38,23 @@ module lhj_bp_probe_store
   // than in the RAM wrappers. A beat writes up to four tuples into four
   // contexts in one cycle, and neither the one-port nor the 1R1W wrapper takes
   // more than one write a cycle. Each array is 4,096 bits, within the flop limit.
-  logic [LANE_W-1:0] column_q[COLUMNS][CONTEXTS];
+  logic [COLUMNS-1:0][TOKEN_PORTS-1:0][LANE_W-1:0] column_data;
   logic [START_W-1:0] start_q[CONTEXTS];
   logic [LANE_W-1:0] key_q[CONTEXTS];
+  int unsigned tuple_lanes;
 
-  // Write beat lanes
+  // Write and read each beat lane column
   for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+    logic [LANE_W-1:0] column_q[CONTEXTS];
+
     always_ff @(posedge clk_i) begin
       if (write_valid_i[column]) begin
-        column_q[column][write_context_i[column]] <= write_data_i[column];
+        column_q[write_context_i[column]] <= write_data_i[column];
       end
+    end
+
+    for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_read
+      assign column_data[column][port] = column_q[tuple_read_i[port]];
     end
   end
 
@@ -69,20 +76,18 @@ module lhj_bp_probe_store
   end
 
   // Read tuples, rotated to lane 0 and cut to the probe tuple size
+  assign tuple_lanes = (probe_size_i == TUPLE_64) ? COLUMNS : 1 << probe_size_i[1:0];
+
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      automatic logic [CONTEXT_W-1:0] context_id = tuple_read_i[port];
-      automatic logic [START_W-1:0] start = start_q[context_id];
-      automatic
-      int unsigned
-      tuple_lanes = (probe_size_i == TUPLE_64) ? COLUMNS : 1 << probe_size_i[1:0];
+      automatic logic [START_W-1:0] start = start_q[tuple_read_i[port]];
       for (int unsigned lane = 0; lane < COLUMNS; lane++) begin
         if (lane >= tuple_lanes) begin
           tuple_o[port][lane*LANE_W+:LANE_W] <= '0;
         end else if (lane >= LANES) begin
-          tuple_o[port][lane*LANE_W+:LANE_W] <= column_q[lane][context_id];
+          tuple_o[port][lane*LANE_W+:LANE_W] <= column_data[lane][port];
         end else begin
-          tuple_o[port][lane*LANE_W+:LANE_W] <= column_q[{1'b0, START_W'(lane)+start}][context_id];
+          tuple_o[port][lane*LANE_W+:LANE_W] <= column_data[{1'b0, START_W'(lane)+start}][port];
         end
       end
     end
