@@ -21,18 +21,25 @@ package lhj_bp_probe_pkg;
     logic [SELECT_W-1:0] index;
   } select_pick_t;
 
-  // Pick the first context at or after start, wrapping around
+  // Pick the first context after the last one picked, wrapping around
+  // The lowest set bit is isolated with a two's complement, which synthesis
+  // builds as a fast adder, and encoded with OR trees, to keep the search of
+  // 64 contexts within a clock.
   function automatic context_pick_t pick_context(logic [CONTEXTS-1:0] request,
-                                                 logic [CONTEXT_W-1:0] start);
+                                                 logic [CONTEXT_W-1:0] last);
     logic [CONTEXTS-1:0] upper;
+    logic [CONTEXTS-1:0] chosen;
+    logic [CONTEXTS-1:0] lowest;
     context_pick_t pick;
-    upper = request & ~((CONTEXTS'(1) << start) - CONTEXTS'(1));
-    pick  = '0;
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (request[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      upper[index] = request[index] && (CONTEXT_W'(index) > last);
     end
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (upper[index]) pick = '{found: 1'b1, index: CONTEXT_W'(index)};
+    chosen = (upper != '0) ? upper : request;
+    lowest = chosen & (~chosen + CONTEXTS'(1));
+    pick.found = (request != '0);
+    pick.index = '0;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (lowest[index]) pick.index = pick.index | CONTEXT_W'(index);
     end
     return pick;
   endfunction

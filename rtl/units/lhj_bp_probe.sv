@@ -592,7 +592,7 @@ module lhj_bp_probe
     end else begin
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
         if (side_accepted[port]) begin
-          side_pointer_q[port] <= token_in[port][SLOTS_PER_CYCLE].context_id + 1'b1;
+          side_pointer_q[port] <= token_in[port][SLOTS_PER_CYCLE].context_id;
         end
       end
     end

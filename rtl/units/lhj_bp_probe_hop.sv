@@ -50,6 +50,8 @@ module lhj_bp_probe_hop
   logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_q;
   logic [NODE_BANKS-1:0][CONTEXT_W-1:0] bank_pointer_d;
   logic [NODE_BANKS-1:0] bank_pop;
+  logic [CONTEXTS-1:0] taken;
+  logic [CONTEXTS-1:0] taken_q;
   logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_pointer_q;
   logic [SLOTS_PER_CYCLE-1:0] slot_issue;
   logic [SLOTS_PER_CYCLE-1:0][SELECT_W-1:0] slot_select;
@@ -77,25 +79,28 @@ module lhj_bp_probe_hop
   // Refill the bank candidates from the waiting contexts
   // A bank keeps one chosen context ready for its slot, and the waiting
   // contexts of a bank are served in turn from a rotating start, so a long
-  // chain gets no more than its share of the bank.
+  // chain gets no more than its share of the bank. A chosen context leaves
+  // the waiting set a cycle later, to keep the search off the path into that
+  // set, and is masked here for that cycle.
   always_comb begin
     bank_valid_d = bank_valid_q;
     bank_context_d = bank_context_q;
     bank_pointer_d = bank_pointer_q;
-    taken_o = '0;
+    taken = '0;
     for (int unsigned bank = 0; bank < NODE_BANKS; bank++) begin
       if (!bank_valid_q[bank] || bank_pop[bank]) begin
         automatic logic [CONTEXTS-1:0] request;
         automatic context_pick_t pick;
         for (int unsigned context_id = 0; context_id < CONTEXTS; context_id++) begin
-          request[context_id] = wait_i[context_id] && (bank_i[context_id] == NODE_BANK_W'(bank));
+          request[context_id] = wait_i[context_id] && !taken_q[context_id] &&
+              (bank_i[context_id] == NODE_BANK_W'(bank));
         end
         pick = pick_context(request, bank_pointer_q[bank]);
         bank_valid_d[bank] = pick.found;
         bank_context_d[bank] = pick.index;
         if (pick.found) begin
-          bank_pointer_d[bank] = pick.index + 1'b1;
-          taken_o[pick.index]  = 1'b1;
+          bank_pointer_d[bank] = pick.index;
+          taken[pick.index] = 1'b1;
         end
       end
     end
@@ -131,6 +136,7 @@ module lhj_bp_probe_hop
       bank_valid_q <= '0;
       bank_context_q <= '0;
       bank_pointer_q <= '0;
+      taken_q <= '0;
       slot_pointer_q <= '0;
       valid_q <= '0;
       select_q <= '0;
@@ -138,9 +144,11 @@ module lhj_bp_probe_hop
       node_q <= '0;
     end else if (abort_i) begin
       bank_valid_q <= '0;
+      taken_q <= '0;
       valid_q <= '0;
     end else begin
-      bank_valid_q   <= bank_valid_d;
+      taken_q <= taken;
+      bank_valid_q <= bank_valid_d;
       bank_context_q <= bank_context_d;
       bank_pointer_q <= bank_pointer_d;
       for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
@@ -171,6 +179,7 @@ module lhj_bp_probe_hop
   end
 
   assign key_read_o = context_q[0];
+  assign taken_o = taken_q;
 
   // Capture the probe key a cycle after the request, and the row a cycle later
   always_ff @(posedge clk_i) begin
