@@ -73,6 +73,12 @@ module lhj_bp_probe
     logic [ROW_W/2-1:0]   low;
   } token_low_t;
 
+  // Job settings
+  tuple_size_e probe_size_q;
+  tuple_size_e build_size_q;
+  key_width_e key_width_q;
+  logic [TABLE_NUMBER_W-1:0] table_number_q;
+
   // Beat stage
   logic in_valid_q;
   bucket_beat_t in_beat_q;
@@ -145,6 +151,7 @@ module lhj_bp_probe
   logic [SLOTS_PER_CYCLE-1:0] result_end_q;
   logic [SLOTS_PER_CYCLE-1:0][NODE_W-1:0] result_next_q;
   logic [SLOTS_PER_CYCLE-1:0][ROW_W-1:0] result_tuple_q;
+  logic [SLOTS_PER_CYCLE-1:0] result_held;
 
   // Held matches
   logic [CONTEXTS-1:0] held_q;
@@ -190,6 +197,23 @@ module lhj_bp_probe
   logic [LANES-1:0][START_W-1:0] start_lane;
   logic [LANES-1:0][LANE_W-1:0] start_key;
 
+  // Register the job settings
+  // They are stable from the take of the job, long before the first beat,
+  // so a copy here keeps the wires from the sequencer off the beat path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_size_q <= TUPLE_8;
+      build_size_q <= TUPLE_8;
+      key_width_q <= KEY_32;
+      table_number_q <= '0;
+    end else begin
+      probe_size_q <= probe_size_i;
+      build_size_q <= build_size_i;
+      key_width_q <= key_width_i;
+      table_number_q <= table_number_i;
+    end
+  end
+
   // Take beats, and drop them while aborting
   assign beat_ready_o = abort_i || !in_valid_q || in_consume;
   assign in_take = beat_valid_i && beat_ready_o && !abort_i;
@@ -222,13 +246,13 @@ module lhj_bp_probe
   // Find the tuples that start in the beat
   // A 64-byte tuple takes its context with its first beat and goes to the
   // head table with its second, so emit never reads a half-written tuple.
-  assign wide = (probe_size_i == TUPLE_64);
+  assign wide = (probe_size_q == TUPLE_64);
   assign wide_second = wide && !in_beat_q.tuple_start[0];
 
   always_comb begin
     tuple_count = '0;
     for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
-      automatic int unsigned lane = tuple << probe_size_i[1:0];
+      automatic int unsigned lane = tuple << probe_size_q[1:0];
       automatic logic [START_W-1:0] start = START_W'(lane);
       tuple_valid[tuple] = (lane < LANES) && in_beat_q.lane_valid[start] &&
           in_beat_q.tuple_start[start];
@@ -272,7 +296,7 @@ module lhj_bp_probe
       for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
         head_push[tuple] = tuple_valid[tuple];
         head_push_context[tuple] = tuple_context[tuple];
-        head_push_bucket[tuple] = in_beat_q.part[(tuple<<probe_size_i[1:0])%LANES];
+        head_push_bucket[tuple] = in_beat_q.part[(tuple<<probe_size_q[1:0])%LANES];
       end
     end
   end
@@ -303,14 +327,14 @@ module lhj_bp_probe
       store_write_data[column] = in_beat_q.data[lane];
       if (column < LANES) begin
         store_write_valid[column]   = in_consume && !wide_second && in_beat_q.lane_valid[lane];
-        store_write_context[column] = tuple_context[(lane>>probe_size_i[1:0])%LANES];
+        store_write_context[column] = tuple_context[(lane>>probe_size_q[1:0])%LANES];
       end else begin
         store_write_valid[column]   = in_consume && wide_second && in_beat_q.lane_valid[lane];
         store_write_context[column] = wide_context_q;
       end
     end
     for (int unsigned tuple = 0; tuple < LANES; tuple++) begin
-      automatic int unsigned lane = (tuple << probe_size_i[1:0]) % LANES;
+      automatic int unsigned lane = (tuple << probe_size_q[1:0]) % LANES;
       start_valid[tuple] = in_consume && !wide_second && tuple_valid[tuple];
       start_lane[tuple]  = START_W'(lane);
       start_key[tuple]   = in_beat_q.data[lane];
@@ -322,7 +346,7 @@ module lhj_bp_probe
   ) u_store (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .probe_size_i   (probe_size_i),
+      .probe_size_i   (probe_size_q),
       .write_valid_i  (store_write_valid),
       .write_context_i(store_write_context),
       .write_data_i   (store_write_data),
@@ -405,30 +429,36 @@ module lhj_bp_probe
     end
   end
 
-  lhj_bp_probe_hop u_hop (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .abort_i          (abort_i),
-      .build_size_i     (build_size_i),
-      .key_width_i      (key_width_i),
-      .wait_i           (hop_wait_q),
-      .bank_i           (context_bank_q),
-      .node_i           (context_node_q),
-      .port_open_i      (port_open),
-      .taken_o          (hop_taken),
-      .issue_o          (hop_issue_mask),
-      .node_read_valid_o(node_read_valid_o),
-      .node_read_row_o  (node_read_row_o),
-      .node_rdata_i     (node_rdata_i),
-      .link_rdata_i     (link_rdata_i),
-      .key_read_o       (key_read),
-      .key_i            (key),
-      .result_valid_o   (result_valid_q),
-      .result_context_o (result_context_q),
-      .result_match_o   (result_match_q),
-      .result_end_o     (result_end_q),
-      .result_next_o    (result_next_q),
-      .result_tuple_o   (result_tuple_q)
+  lhj_bp_probe_hop #(
+      .HOLD_W(HOLD_W)
+  ) u_hop (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .abort_i            (abort_i),
+      .build_size_i       (build_size_q),
+      .key_width_i        (key_width_q),
+      .wait_i             (hop_wait_q),
+      .bank_i             (context_bank_q),
+      .node_i             (context_node_q),
+      .port_open_i        (port_open),
+      .taken_o            (hop_taken),
+      .issue_o            (hop_issue_mask),
+      .held_i             (held_q),
+      .held_entry_i       (held_entry_q),
+      .node_read_valid_o  (node_read_valid_o),
+      .node_read_row_o    (node_read_row_o),
+      .node_rdata_i       (node_rdata_i),
+      .link_rdata_i       (link_rdata_i),
+      .key_read_o         (key_read),
+      .key_i              (key),
+      .result_valid_o     (result_valid_q),
+      .result_context_o   (result_context_q),
+      .result_match_o     (result_match_q),
+      .result_end_o       (result_end_q),
+      .result_next_o      (result_next_q),
+      .result_tuple_o     (result_tuple_q),
+      .result_held_o      (result_held),
+      .result_held_entry_o(result_entry)
   );
 
   // Decide what each hop result sends
@@ -437,21 +467,25 @@ module lhj_bp_probe
   // the chain end.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [CONTEXT_W-1:0] context_id = result_context_q[slot];
-      automatic logic held = held_q[context_id];
+      result_port[slot] = result_context_q[slot][0];
+      hold_request[slot] = result_valid_q[slot] && result_match_q[slot] && !result_held[slot] &&
+          !result_end_q[slot];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      automatic logic held = result_held[slot];
       automatic logic match = result_match_q[slot];
       automatic logic chain_end = result_end_q[slot];
-      result_port[slot] = context_id[0];
-      result_entry[slot] = held_entry_q[context_id];
-      hold_request[slot] = result_valid_q[slot] && match && !held && !chain_end;
       slot_push_held[slot] = held;
       slot_push[slot] = result_valid_q[slot] &&
           ((match && !held && !hold_grant[slot]) || (held && (match || chain_end)));
       slot_push_last[slot] = held ? (!match && chain_end) : chain_end;
-      slot_accepted[slot] = !slot_push[slot] || token_queue_ready[context_id[0]];
+      slot_accepted[slot] = !slot_push[slot] || token_queue_ready[result_port[slot]];
       hold_write[slot] = result_valid_q[slot] && match && slot_accepted[slot] &&
           (held || hold_grant[slot]);
-      hold_write_entry[slot] = held ? held_entry_q[context_id] : hold_grant_entry[slot];
+      hold_write_entry[slot] = held ? result_entry[slot] : hold_grant_entry[slot];
       hold_slot_release[slot] = result_valid_q[slot] && held && !match && chain_end &&
           slot_accepted[slot];
     end
@@ -482,15 +516,23 @@ module lhj_bp_probe
       .empty_o       (hold_empty)
   );
 
-  // Offer tokens, hop results first and then one side token per port
+  // Pick the side token of each port
   // The side token releases a held last match, or else sends a DEFER or RETIRE.
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic logic [CONTEXTS-1:0] parity = {(CONTEXTS / 2) {(port == 0) ? 2'b01 : 2'b10}};
+      release_pick[port] = pick_context(held_q & held_last_q & parity, side_pointer_q[port]);
+      signal_pick[port] = pick_context(signal_q & parity, side_pointer_q[port]);
+      hold_port_entry[port] = held_entry_q[release_pick[port].index];
+    end
+  end
+
+  // Offer tokens, hop results first and then the side token
   always_comb begin
     token_push = '0;
     token_in = '0;
     hold_port_release = '0;
-    hold_port_entry = '0;
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      automatic logic [CONTEXTS-1:0] parity = {(CONTEXTS / 2) {(port == 0) ? 2'b01 : 2'b10}};
       for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
         token_push[port][slot] = slot_push[slot] && (result_port[slot] == 1'(port));
         token_in[port][slot] = '{
@@ -500,9 +542,6 @@ module lhj_bp_probe
             build_tuple: slot_push_held[slot] ? held_slot_tuple[slot] : result_tuple_q[slot]
         };
       end
-      release_pick[port] = pick_context(held_q & held_last_q & parity, side_pointer_q[port]);
-      signal_pick[port] = pick_context(signal_q & parity, side_pointer_q[port]);
-      hold_port_entry[port] = held_entry_q[release_pick[port].index];
       token_push[port][SLOTS_PER_CYCLE] = (release_pick[port].found || signal_pick[port].found) &&
           !abort_i;
       side_accepted[port] = token_push[port][SLOTS_PER_CYCLE] && token_queue_ready[port];
@@ -633,12 +672,12 @@ module lhj_bp_probe
     // Act on head entries
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
       automatic logic [CONTEXT_W-1:0] context_id = entry_context[slot];
-      automatic logic current = (entry[slot].number == table_number_i);
+      automatic logic current = (entry[slot].number == table_number_q);
       automatic logic flag = current && entry[slot].flag;
       automatic logic has_node = current && entry[slot].has_node;
       if (entry_valid[slot]) begin
         context_node_d[context_id] = entry[slot].node;
-        context_bank_d[context_id] = node_bank(entry[slot].node, build_size_i);
+        context_bank_d[context_id] = node_bank(entry[slot].node, build_size_q);
         if (flag) begin
           signal_d[context_id] = 1'b1;
           signal_defer_d[context_id] = 1'b1;
@@ -674,7 +713,7 @@ module lhj_bp_probe
     // node, so no token is lost and the order of a context's tokens holds.
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
       automatic logic [CONTEXT_W-1:0] context_id = result_context_q[slot];
-      automatic logic held = held_q[context_id];
+      automatic logic held = result_held[slot];
       automatic logic match = result_match_q[slot];
       automatic logic chain_end = result_end_q[slot];
       if (result_valid_q[slot]) begin
@@ -692,7 +731,7 @@ module lhj_bp_probe
           if (held && match && chain_end) held_last_d[context_id] = 1'b1;
           if (!chain_end) begin
             context_node_d[context_id] = result_next_q[slot];
-            context_bank_d[context_id] = node_bank(result_next_q[slot], build_size_i);
+            context_bank_d[context_id] = node_bank(result_next_q[slot], build_size_q);
             hop_wait_d[context_id] = 1'b1;
           end else if (!match && !held && sent_q[context_id]) begin
             signal_d[context_id] = 1'b1;
@@ -774,6 +813,12 @@ module lhj_bp_probe
                 )))
     `LHJ_ASSERT(TokenOnItsPort_A, token_valid_o[port] |-> token_o[port].context_id[0] == 1'(port))
     `LHJ_ASSERT_KNOWN(TokenKnown_A, token_valid_o[port], token_o[port].context_id)
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_held_check
+    `LHJ_ASSERT(HeldLookupCurrent_A,
+                result_valid_q[slot] |-> result_held[slot] == held_q[result_context_q[slot]] &&
+                (!result_held[slot] || result_entry[slot] == held_entry_q[result_context_q[slot]]))
   end
 
   `LHJ_COVER(MatchReplayed_C,

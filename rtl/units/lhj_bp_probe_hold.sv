@@ -42,30 +42,38 @@ module lhj_bp_probe_hold
 
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_data;
   logic [TOKEN_PORTS-1:0][ROW_W-1:0] port_data;
+
+  // List the first free entries of each port
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic int unsigned seen = 0;
+      free_ok[port] = '0;
+      free_entry[port] = '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (!valid_q[port][entry] && seen < SLOTS_PER_CYCLE) begin
+          free_ok[port][seen] = 1'b1;
+          free_entry[port][seen] = ENTRY_W'(entry);
+          seen++;
+        end
+      end
+    end
+  end
 
   // Grant the k-th free entry of a port to its k-th request
   always_comb begin
     grant_o = '0;
     grant_entry_o = '0;
-    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
       automatic int unsigned rank = 0;
-      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-        if (request_i[slot] && (request_port_i[slot] == 1'(port))) begin
-          automatic int unsigned seen = 0;
-          for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-            if (!valid_q[port][entry]) begin
-              if (seen == rank) begin
-                grant_o[slot] = 1'b1;
-                grant_entry_o[slot] = ENTRY_W'(entry);
-              end
-              seen++;
-            end
-          end
-          rank++;
-        end
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        if (request_i[earlier] && (request_port_i[earlier] == request_port_i[slot])) rank++;
       end
+      grant_o[slot] = request_i[slot] && free_ok[request_port_i[slot]][rank];
+      grant_entry_o[slot] = free_entry[request_port_i[slot]][rank];
     end
   end
 

@@ -6,7 +6,9 @@ module lhj_bp_probe_hop
   import lhj_pkg::*;
   import lhj_bp_pkg::*;
   import lhj_bp_probe_pkg::*;
-(
+#(
+    parameter int unsigned HOLD_W = 3
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        abort_i,
@@ -20,6 +22,10 @@ module lhj_bp_probe_hop
     input  logic [TOKEN_PORTS-1:0]                  port_open_i,
     output logic [   CONTEXTS-1:0]                  taken_o,
     output logic [   CONTEXTS-1:0]                  issue_o,
+
+    // Held matches of the contexts, looked up a cycle before the result
+    input logic [CONTEXTS-1:0]             held_i,
+    input logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry_i,
 
     // Node and link reads
     output logic [NODE_BANKS-1:0]                 node_read_valid_o,
@@ -37,7 +43,9 @@ module lhj_bp_probe_hop
     output logic [SLOTS_PER_CYCLE-1:0]                result_match_o,
     output logic [SLOTS_PER_CYCLE-1:0]                result_end_o,
     output logic [SLOTS_PER_CYCLE-1:0][   NODE_W-1:0] result_next_o,
-    output logic [SLOTS_PER_CYCLE-1:0][    ROW_W-1:0] result_tuple_o
+    output logic [SLOTS_PER_CYCLE-1:0][    ROW_W-1:0] result_tuple_o,
+    output logic [SLOTS_PER_CYCLE-1:0]                result_held_o,
+    output logic [SLOTS_PER_CYCLE-1:0][   HOLD_W-1:0] result_held_entry_o
 );
 
   localparam int unsigned STAGES = 3;
@@ -229,6 +237,10 @@ module lhj_bp_probe_hop
     result_end_o <= compare_end;
     result_next_o <= compare_next;
     result_tuple_o <= compare_tuple;
+    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+      result_held_o[slot] <= held_i[compare_context_q[slot]];
+      result_held_entry_o[slot] <= held_entry_i[compare_context_q[slot]];
+    end
   end
 
   // Check that the slots of a cycle read distinct banks for distinct contexts
