@@ -42,28 +42,16 @@ module lhj_bp_probe_hold
 
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok_d;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry_d;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_data;
   logic [TOKEN_PORTS-1:0][ROW_W-1:0] port_data;
 
-  // List the first free entries of each port
-  always_comb begin
-    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      automatic int unsigned seen = 0;
-      free_ok[port] = '0;
-      free_entry[port] = '0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (!valid_q[port][entry] && seen < SLOTS_PER_CYCLE) begin
-          free_ok[port][seen] = 1'b1;
-          free_entry[port][seen] = ENTRY_W'(entry);
-          seen++;
-        end
-      end
-    end
-  end
-
   // Grant the k-th free entry of a port to its k-th request
+  // The free entries are listed a cycle ahead from the next valid bits, so
+  // that no count of free entries lies on the path of a grant.
   always_comb begin
     grant_o = '0;
     grant_entry_o = '0;
@@ -72,8 +60,8 @@ module lhj_bp_probe_hold
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
         if (request_i[earlier] && (request_port_i[earlier] == request_port_i[slot])) rank++;
       end
-      grant_o[slot] = request_i[slot] && free_ok[request_port_i[slot]][rank];
-      grant_entry_o[slot] = free_entry[request_port_i[slot]][rank];
+      grant_o[slot] = request_i[slot] && free_ok_q[request_port_i[slot]][rank];
+      grant_entry_o[slot] = free_entry_q[request_port_i[slot]][rank];
     end
   end
 
@@ -87,15 +75,38 @@ module lhj_bp_probe_hold
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       if (port_release_i[port]) valid_d[port][port_entry_i[port]] = 1'b0;
     end
+    if (clear_i) valid_d = '0;
+  end
+
+  // List the first free entries of each port for the next cycle
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic int unsigned seen = 0;
+      free_ok_d[port] = '0;
+      free_entry_d[port] = '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (!valid_d[port][entry] && seen < SLOTS_PER_CYCLE) begin
+          free_ok_d[port][seen] = 1'b1;
+          free_entry_d[port][seen] = ENTRY_W'(entry);
+          seen++;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (clear_i) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      free_ok_q <= '1;
+      for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+        for (int unsigned rank = 0; rank < SLOTS_PER_CYCLE; rank++) begin
+          free_entry_q[port][rank] <= ENTRY_W'(rank);
+        end
+      end
     end else begin
       valid_q <= valid_d;
+      free_ok_q <= free_ok_d;
+      free_entry_q <= free_entry_d;
     end
   end
 
