@@ -8,7 +8,8 @@ module lhj_bp_probe_hold
 #(
     parameter int unsigned SLOTS_PER_CYCLE = 4,
     parameter int unsigned ENTRIES = 8,
-    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned COUNT_W = $clog2(SLOTS_PER_CYCLE + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,26 +43,35 @@ module lhj_bp_probe_hold
 
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok_q;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] free_ok_d;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry_q;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] free_entry_d;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] free_ok_q;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] free_ok_d;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0][ENTRY_W-1:0] free_entry_q;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0][ENTRY_W-1:0] free_entry_d;
+  logic [TOKEN_PORTS-1:0][COUNT_W-1:0] granted_q;
+  logic [TOKEN_PORTS-1:0][COUNT_W-1:0] granted_d;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_data;
   logic [TOKEN_PORTS-1:0][ROW_W-1:0] port_data;
 
-  // Grant the k-th free entry of a port to its k-th request
-  // The free entries are listed a cycle ahead from the next valid bits, so
-  // that no count of free entries lies on the path of a grant.
+  // Grant the free entries of a port to its requests in slot order
+  // The list is made from the valid bits of the cycle before, so that no
+  // count of free entries lies on the path of a grant. The entries granted in
+  // that cycle lead the list and are skipped. An entry freed in that cycle
+  // can move an entry of the list, so every grant is checked against the
+  // valid bits too, and a refused one only costs a held match.
   always_comb begin
     grant_o = '0;
     grant_entry_o = '0;
+    granted_d = '0;
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic int unsigned rank = 0;
+      automatic logic port = request_port_i[slot];
+      automatic int unsigned rank = 32'(granted_q[port]);
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        if (request_i[earlier] && (request_port_i[earlier] == request_port_i[slot])) rank++;
+        if (request_i[earlier] && (request_port_i[earlier] == port)) rank++;
       end
-      grant_o[slot] = request_i[slot] && free_ok_q[request_port_i[slot]][rank];
-      grant_entry_o[slot] = free_entry_q[request_port_i[slot]][rank];
+      grant_entry_o[slot] = free_entry_q[port][rank%ENTRIES];
+      grant_o[slot] = request_i[slot] && (rank < ENTRIES) && free_ok_q[port][rank%ENTRIES] &&
+          !valid_q[port][grant_entry_o[slot]];
+      if (grant_o[slot]) granted_d[port] = granted_d[port] + 1'b1;
     end
   end
 
@@ -75,7 +85,6 @@ module lhj_bp_probe_hold
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       if (port_release_i[port]) valid_d[port][port_entry_i[port]] = 1'b0;
     end
-    if (clear_i) valid_d = '0;
   end
 
   // List the first free entries of each port for the next cycle
@@ -85,7 +94,7 @@ module lhj_bp_probe_hold
       free_ok_d[port] = '0;
       free_entry_d[port] = '0;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (!valid_d[port][entry] && seen < SLOTS_PER_CYCLE) begin
+        if (!valid_q[port][entry]) begin
           free_ok_d[port][seen] = 1'b1;
           free_entry_d[port][seen] = ENTRY_W'(entry);
           seen++;
@@ -98,8 +107,18 @@ module lhj_bp_probe_hold
     if (!rst_ni) begin
       valid_q   <= '0;
       free_ok_q <= '1;
+      granted_q <= '0;
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-        for (int unsigned rank = 0; rank < SLOTS_PER_CYCLE; rank++) begin
+        for (int unsigned rank = 0; rank < ENTRIES; rank++) begin
+          free_entry_q[port][rank] <= ENTRY_W'(rank);
+        end
+      end
+    end else if (clear_i) begin
+      valid_q   <= '0;
+      free_ok_q <= '1;
+      granted_q <= '0;
+      for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+        for (int unsigned rank = 0; rank < ENTRIES; rank++) begin
           free_entry_q[port][rank] <= ENTRY_W'(rank);
         end
       end
@@ -107,6 +126,7 @@ module lhj_bp_probe_hold
       valid_q <= valid_d;
       free_ok_q <= free_ok_d;
       free_entry_q <= free_entry_d;
+      granted_q <= granted_d;
     end
   end
 
