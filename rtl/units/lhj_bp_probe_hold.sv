@@ -15,7 +15,7 @@ module lhj_bp_probe_hold
     input logic rst_ni,
     input logic clear_i,
 
-    // Entries asked for by the hop slots, granted from this cycle's free set
+    // Entries asked for by the hop slots, granted in slot order
     input  logic [SLOTS_PER_CYCLE-1:0]              request_i,
     input  logic [SLOTS_PER_CYCLE-1:0]              request_port_i,
     output logic [SLOTS_PER_CYCLE-1:0]              grant_o,
@@ -162,9 +162,18 @@ module lhj_bp_probe_hold
   for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_check
     `LHJ_ASSERT(ReleaseHeld_A,
                 slot_release_i[slot] && !clear_i |-> valid_q[slot_port_i[slot]][slot_entry_i[slot]])
+    `LHJ_ASSERT(GrantFree_A, grant_o[slot] |-> !valid_q[request_port_i[slot]][grant_entry_o[slot]])
     `LHJ_ASSERT(WriteHeldOrGranted_A,
                 write_i[slot] && !clear_i |-> valid_q[write_port_i[slot]][write_entry_i[slot]] ||
                 grant_o[slot])
+  end
+  for (genvar first = 0; first < SLOTS_PER_CYCLE; first++) begin : gen_grant_check
+    for (genvar second = first + 1; second < SLOTS_PER_CYCLE; second++) begin : gen_pair
+      `LHJ_ASSERT(DistinctGrants_A,
+                  grant_o[first] && grant_o[second] &&
+                  (request_port_i[first] == request_port_i[second])
+                  |-> grant_entry_o[first] != grant_entry_o[second])
+    end
   end
   for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_port_check
     `LHJ_ASSERT(PortReleaseHeld_A,
