@@ -68,7 +68,10 @@ Workload make_workload(Random& random, const Config& config, const Shape& shape)
     uint64_t key = random.chance(shape.match) ? keys[random.below(keys.size())] : random_key(random, config.key64);
 
     // Give some missing 64-bit keys the low half of a build key
-    if (config.key64 && random.chance(0.2)) key = keys[random.below(keys.size())] ^ (random.range(1, 0xffffffffull) << 32);
+    if (config.key64 && random.chance(0.2)) {
+      uint64_t near = keys[random.below(keys.size())];
+      key = near ^ (random.range(1, 0xffffffffull) << 32);
+    }
     set_key(tuple, key, config.key64, random);
     workload.probe.push_back(tuple);
   }
