@@ -483,13 +483,24 @@ void ProbeBench::drive() {
   }
   top_->token_ready_i = ready;
 
-  // Read contexts a cycle after their tokens and return them after the last read
+  // Read contexts a cycle after their tokens and return them after the last read,
+  // or read in the cycle a token is taken and return in the next, as emit does
   uint32_t reads = 0;
   uint32_t frees = 0;
   uint32_t free_valid = 0;
+  const uint32_t* offered = top_->token_o.data();
   for (unsigned port = 0; port < kPorts; ++port) {
-    read_driven_[port] = !reads_[port].empty() && reads_[port].front().cycle <= cycle_;
-    unsigned read_context = read_driven_[port] ? reads_[port].front().context : unsigned(random_.below(kContexts));
+    unsigned read_context = unsigned(random_.below(kContexts));
+    if (traffic_.eager_emit) {
+      read_driven_[port] = token_ready_[port] && (top_->token_valid_o >> port & 1);
+      if (read_driven_[port]) {
+        read_context = unsigned(get_bits(offered, port * kTokenWidth + kTokenContext, kContextWidth));
+        eager_context_[port] = read_context;
+      }
+    } else {
+      read_driven_[port] = !reads_[port].empty() && reads_[port].front().cycle <= cycle_;
+      if (read_driven_[port]) read_context = reads_[port].front().context;
+    }
     reads |= read_context << (port * kContextWidth);
     free_driven_[port] = !frees_[port].empty() && frees_[port].front().cycle <= cycle_;
     unsigned free_context = free_driven_[port] ? frees_[port].front().context : unsigned(random_.below(kContexts));
@@ -554,13 +565,15 @@ void ProbeBench::sample() {
         fail("context " + std::to_string(context) + " read as " + lanes_text(tuple) + " after " +
              lanes_text(session.tuple));
       }
-      if (--session.reads_left == 0 && session.closed) {
+      if (--session.reads_left == 0 && session.closed && !traffic_.eager_emit) {
         unsigned delay = unsigned(random_.range(0, traffic_.free_delay_max));
         frees_[port].push_back(Read{context, cycle_ + 1 + delay});
       }
     }
     tuple_due_[port] = read_driven_[port];
-    if (read_driven_[port]) {
+    if (read_driven_[port] && traffic_.eager_emit) {
+      tuple_context_[port] = eager_context_[port];
+    } else if (read_driven_[port]) {
       tuple_context_[port] = reads_[port].front().context;
       reads_[port].pop_front();
     }
@@ -659,9 +672,13 @@ void ProbeBench::take_token(unsigned port, const uint32_t* words) {
   }
   if (last) session.closed = true;
 
-  // Read the probe tuple in the next cycle, as emit does for every token
+  // Read the probe tuple for every token
   ++session.reads_left;
-  reads_[port].push_back(Read{context, cycle_ + 1});
+  if (!traffic_.eager_emit) {
+    reads_[port].push_back(Read{context, cycle_ + 1});
+  } else if (last) {
+    frees_[port].push_back(Read{context, cycle_ + 1});
+  }
 }
 
 }  // namespace bp_probe_tb

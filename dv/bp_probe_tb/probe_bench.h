@@ -55,6 +55,7 @@ struct Traffic {
   double token_stall = 0.0;
   unsigned stall_burst_max = 0;
   unsigned free_delay_max = 0;
+  bool eager_emit = false;
 };
 
 struct RunStats {
@@ -191,6 +192,7 @@ class ProbeBench {
   unsigned stall_left_[kPorts] = {};
   bool read_driven_[kPorts] = {};
   bool tuple_due_[kPorts] = {};
+  unsigned eager_context_[kPorts] = {};
   unsigned tuple_context_[kPorts] = {};
   bool free_driven_[kPorts] = {};
 

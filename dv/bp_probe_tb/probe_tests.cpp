@@ -99,7 +99,9 @@ void run_size_pairs(ProbeBench& bench, Random& random, bool key64) {
       config.table_number = random_table_number(random);
       Shape shape;
       shape.copies_max = 3;
-      bench.run(make_workload(random, config, shape), light_traffic());
+      Traffic traffic = light_traffic();
+      traffic.eager_emit = (build_code + probe_code) % 2 == 1;
+      bench.run(make_workload(random, config, shape), traffic);
     }
   }
 }
@@ -217,6 +219,7 @@ void test_backpressure(ProbeBench& bench, Random& random) {
     traffic.token_stall = 0.3;
     traffic.stall_burst_max = 40;
     traffic.free_delay_max = 30;
+    traffic.eager_emit = round == 1;
     bench.run(make_workload(random, config, Shape{700, 600, 0.8, 4, 0.1}), traffic);
   }
 }
@@ -284,6 +287,7 @@ void test_random(ProbeBench& bench, Random& random) {
     traffic.token_stall = random.unit() * 0.5;
     traffic.stall_burst_max = unsigned(random.range(1, 20));
     traffic.free_delay_max = unsigned(random.range(0, 10));
+    traffic.eager_emit = random.chance(0.5);
     bench.run(make_workload(random, config, shape), traffic);
   }
 }
@@ -324,7 +328,9 @@ Workload rate_workload(Random& random, bool matching) {
 }
 
 void test_rate_j2(ProbeBench& bench, Random& random) {
-  RunStats stats = bench.run(rate_workload(random, true), Traffic());
+  Traffic traffic;
+  traffic.eager_emit = true;
+  RunStats stats = bench.run(rate_workload(random, true), traffic);
   double rate = stats.matches_per_cycle();
   std::printf("J2: %" PRIu64 " matches in %" PRIu64 " cycles, %.3f matches per cycle (target 1.8)\n", stats.matches,
               stats.span(), rate);
@@ -332,7 +338,9 @@ void test_rate_j2(ProbeBench& bench, Random& random) {
 }
 
 void test_rate_j3(ProbeBench& bench, Random& random) {
-  RunStats stats = bench.run(rate_workload(random, false), Traffic());
+  Traffic traffic;
+  traffic.eager_emit = true;
+  RunStats stats = bench.run(rate_workload(random, false), traffic);
   double rate = stats.probes_per_cycle();
   std::printf("J3: %" PRIu64 " probe tuples in %" PRIu64 " cycles, %.3f probe tuples per cycle (target 3.4)\n",
               stats.probes, stats.span(), rate);
