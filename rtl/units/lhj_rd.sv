@@ -4,20 +4,41 @@
 
 module lhj_rd
   import lhj_pkg::*;
-(
+#(
+    // Body bursts use IDs 0 to BODY_SLOTS-1, one reorder slot each
+    parameter int unsigned BODY_SLOTS = RD_OUTSTANDING,
+    // Take the stream as segments from the segment port instead of one pass
+    // from the job configuration
+    parameter bit SEGMENT_PORT = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Job control
+    // In segment mode phase_start_i starts a stream, phase_i is ignored and
+    // only the tuple size of cfg_i is used.
     // verilator lint_off UNUSEDSIGNAL
-    // Only the input address, length and tuple size are used here.
     input  job_cfg_t cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  phase_e   phase_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic     phase_start_i,
     input  logic     abort_i,
     output logic     error_o,
     output logic     idle_o,
+
+    // Stream segments
+    input  logic              segment_valid_i,
+    output logic              segment_ready_o,
+    input  logic [ADDR_W-1:0] segment_addr_i,
+    input  logic [ LEN_W-1:0] segment_tuples_i,
+    input  logic              segment_last_i,
+
+    // Side burst outside the reorder buffer
+    input  logic                 side_valid_i,
+    output logic                 side_ready_o,
+    input  logic [  RD_ID_W-1:0] side_id_i,
+    input  logic [   ADDR_W-1:0] side_addr_i,
+    input  logic [AXI_LEN_W-1:0] side_len_i,
 
     // AXI4 read address
     output logic [  RD_ID_W-1:0] m_axi_arid_o,
@@ -44,11 +65,11 @@ module lhj_rd
 
   localparam int unsigned OFFSET_W = $clog2(STRB_W);
   localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
-  localparam int unsigned ROB_SLOT_W = $clog2(RD_OUTSTANDING);
+  localparam int unsigned ROB_SLOT_W = $clog2(BODY_SLOTS);
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
   localparam int unsigned BLOCK_ADDR_W = BEAT_ADDR_W - BEAT_INDEX_W;
   localparam int unsigned TAKE_W = BEAT_INDEX_W + 1;
-  localparam int unsigned ROB_ROWS = RD_OUTSTANDING * RD_BURST_BEATS;
+  localparam int unsigned ROB_ROWS = BODY_SLOTS * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
   localparam int unsigned LANE_COUNT_W = LEN_W + 3;
   localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
@@ -63,6 +84,11 @@ module lhj_rd
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 2;
 
+  // A page chain keeps a few segments between the burst walk and the drain,
+  // while a pass has only one.
+  localparam int unsigned SEGMENT_DEPTH = SEGMENT_PORT ? 4 : 2;
+  localparam int unsigned SEGMENT_COUNT_W = $clog2(SEGMENT_DEPTH + 1);
+
   typedef struct packed {
     logic [LANES-1:0] lane_valid;
     logic [LANES-1:0] tuple_start;
@@ -70,22 +96,56 @@ module lhj_rd
   } beat_meta_t;
 
   typedef struct packed {
-    logic       produce;
-    beat_meta_t meta;
+    logic                produce;
+    logic [OFFSET_W-1:0] offset;
+    beat_meta_t          meta;
   } item_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]  items;
+    logic [COUNT_W-1:0]  reads;
+    logic [OFFSET_W-1:0] offset;
+    logic [LANES-1:0]    last_lanes;
+    logic                last;
+  } segment_t;
+
+  // Step a slot number, wrapping after the last body slot
+  function automatic logic [ROB_SLOT_W-1:0] next_slot(logic [ROB_SLOT_W-1:0] slot);
+    return (slot == ROB_SLOT_W'(BODY_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   // Pass control
   logic pass_start;
   logic stopping;
   logic abort_q;
   logic running_q;
+  logic [1:0] tuple_log2_q;
+
+  // Segment setup
+  logic segment_take;
+  logic [ADDR_W-1:0] take_addr;
+  logic [LEN_W-1:0] take_tuples;
+  logic take_last;
+  logic [1:0] take_log2;
   logic setup_q;
   logic [LANE_COUNT_W-1:0] lane_count_q;
   logic [OFFSET_W-1:0] offset_q;
-  logic [1:0] tuple_log2_q;
-  logic [LANES-1:0] last_lanes_q;
+  logic [BEAT_ADDR_W-1:0] segment_beat_q;
+  logic segment_last_q;
+  logic walker_load;
   logic [COUNT_W-1:0] read_beats;
   logic [BLOCK_ADDR_W-1:0] next_block;
+  segment_t setup_segment;
+
+  // Segments waiting for the drain
+  logic segment_room;
+  logic segment_waiting;
+  segment_t drain_segment;
+  logic [SEGMENT_COUNT_W-1:0] segment_count;
+  logic drain_load;
+  logic [OFFSET_W-1:0] drain_offset_q;
+  logic [LANES-1:0] last_lanes_q;
+  logic drain_last_q;
 
   // Address channel
   logic [BEAT_ADDR_W-1:0] ar_beat_q;
@@ -96,16 +156,17 @@ module lhj_rd
   logic ar_fits;
   logic ar_step;
   logic ar_load;
+  logic side_load;
   logic arvalid_q;
   logic [RD_ID_W-1:0] arid_q;
   logic [ADDR_W-1:0] araddr_q;
   logic [AXI_LEN_W-1:0] arlen_q;
 
   // Slot state
-  logic [RD_OUTSTANDING-1:0] slot_busy_q;
-  logic [RD_OUTSTANDING-1:0] slot_pending_q;
-  logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_len_q;
-  logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
+  logic [BODY_SLOTS-1:0] slot_busy_q;
+  logic [BODY_SLOTS-1:0] slot_pending_q;
+  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_len_q;
+  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
   logic [ROB_ROWS-1:0] row_valid_q;
 
   // Data channel
@@ -162,8 +223,12 @@ module lhj_rd
   beat_t beat_q;
   logic [OUT_COUNT_W-1:0] credit_q;
 
-  assign pass_start = phase_start_i && (phase_i inside {PHASE_HIST, PHASE_SCATTER}) &&
-      (cfg_i.length != '0) && !abort_i;
+  if (SEGMENT_PORT) begin : gen_stream_start
+    assign pass_start = phase_start_i && !abort_i;
+  end else begin : gen_pass_start
+    assign pass_start = phase_start_i && (phase_i inside {PHASE_HIST, PHASE_SCATTER}) &&
+        (cfg_i.length != '0) && !abort_i;
+  end
   assign stopping = abort_i || abort_q || error_o;
 
   // Track the pass
@@ -171,51 +236,108 @@ module lhj_rd
     if (!rst_ni) begin
       abort_q   <= 1'b0;
       running_q <= 1'b0;
-      setup_q   <= 1'b0;
     end else if (pass_start) begin
       abort_q   <= 1'b0;
       running_q <= 1'b1;
-      setup_q   <= 1'b1;
     end else if (stopping) begin
       abort_q   <= 1'b1;
       running_q <= 1'b0;
-      setup_q   <= 1'b0;
     end else begin
-      setup_q <= 1'b0;
       if (out_pop && beat_o.last) running_q <= 1'b0;
     end
   end
 
-  // Capture the job shape
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_count_q <= '0;
-      offset_q <= '0;
       tuple_log2_q <= '0;
     end else if (pass_start) begin
-      lane_count_q <= LANE_COUNT_W'(cfg_i.length) << tuple_log2_lanes(cfg_i.tuple_size);
-      offset_q <= cfg_i.in_addr[OFFSET_W-1:0];
       tuple_log2_q <= tuple_log2_lanes(cfg_i.tuple_size);
     end
   end
 
-  // Mark the lanes of the last beat
+  // Pick the segment source
+  // A pass is taken as one segment in its start cycle.
+  always_comb begin
+    if (SEGMENT_PORT) begin
+      segment_take = segment_valid_i && segment_ready_o && !stopping;
+      take_addr = segment_addr_i;
+      take_tuples = segment_tuples_i;
+      take_last = segment_last_i;
+      take_log2 = tuple_log2_q;
+    end else begin
+      segment_take = pass_start;
+      take_addr = cfg_i.in_addr;
+      take_tuples = cfg_i.length;
+      take_last = 1'b1;
+      take_log2 = tuple_log2_lanes(cfg_i.tuple_size);
+    end
+  end
+
+  assign segment_ready_o = SEGMENT_PORT && running_q && !setup_q;
+
+  // Capture the segment shape
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_lanes_q <= '0;
-    end else if (setup_q) begin
-      unique case (lane_count_q[1:0])
-        2'd1: last_lanes_q <= 4'b0001;
-        2'd2: last_lanes_q <= 4'b0011;
-        2'd3: last_lanes_q <= 4'b0111;
-        default: last_lanes_q <= 4'b1111;
-      endcase
+      setup_q <= 1'b0;
+    end else if (segment_take) begin
+      setup_q <= 1'b1;
+    end else if (stopping || walker_load) begin
+      setup_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_count_q <= '0;
+      offset_q <= '0;
+      segment_beat_q <= '0;
+      segment_last_q <= 1'b0;
+    end else if (segment_take) begin
+      lane_count_q <= LANE_COUNT_W'(take_tuples) << take_log2;
+      offset_q <= take_addr[OFFSET_W-1:0];
+      segment_beat_q <= take_addr[ADDR_W-1:OFFSET_W];
+      segment_last_q <= take_last;
     end
   end
 
   // Count the memory beats that hold input bytes
   assign read_beats = COUNT_W'(({lane_count_q, 3'b000} + BYTES_W'(offset_q) + BYTES_W'(STRB_W - 1)) >>
                                OFFSET_W);
+
+  // Describe the segment for the drain
+  always_comb begin
+    setup_segment.items  = COUNT_W'((lane_count_q + LANE_COUNT_W'(2 * LANES - 1)) >> $clog2(LANES));
+    setup_segment.reads  = read_beats;
+    setup_segment.offset = offset_q;
+    setup_segment.last   = segment_last_q;
+    unique case (lane_count_q[1:0])
+      2'd1: setup_segment.last_lanes = 4'b0001;
+      2'd2: setup_segment.last_lanes = 4'b0011;
+      2'd3: setup_segment.last_lanes = 4'b0111;
+      default: setup_segment.last_lanes = 4'b1111;
+    endcase
+  end
+
+  // The walk takes the next segment once every burst of the current one is
+  // presented, so the bursts of consecutive segments follow back to back.
+  assign walker_load = setup_q && (ar_left_q == '0) && segment_room && !stopping;
+
+  // Queue segments for the drain
+  lhj_fifo #(
+      .data_t(segment_t),
+      .DEPTH (SEGMENT_DEPTH)
+  ) u_segments (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (stopping || pass_start),
+      .in_valid_i (walker_load),
+      .in_ready_o (segment_room),
+      .in_data_i  (setup_segment),
+      .out_valid_o(segment_waiting),
+      .out_ready_i(drain_load),
+      .out_data_o (drain_segment),
+      .count_o    (segment_count)
+  );
 
   // Size the next burst
   assign ar_room = TAKE_W'(RD_BURST_BEATS) - TAKE_W'(ar_beat_q[BEAT_INDEX_W-1:0]);
@@ -225,8 +347,12 @@ module lhj_rd
   // An address is loaded only while none is presented, which keeps ARREADY and
   // the error response off the address adders. A burst takes 16 cycles of data,
   // so one address every other cycle loses no throughput.
-  assign ar_step = (ar_left_q != '0) && !slot_busy_q[ar_slot_q] && !arvalid_q;
+  assign ar_step = (ar_left_q != '0) && !slot_busy_q[ar_slot_q] && !arvalid_q && !side_valid_i;
   assign ar_load = ar_step && !stopping;
+
+  // A side burst takes the address register ahead of the walk.
+  assign side_load = side_valid_i && !arvalid_q && !stopping;
+  assign side_ready_o = side_load;
 
   // Step to the next burst block
   // Synthesis turns an increment behind a load enable into a ripple chain, so
@@ -248,13 +374,20 @@ module lhj_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_beat_q <= '0;
-      ar_slot_q <= '0;
-    end else if (pass_start) begin
-      ar_beat_q <= cfg_i.in_addr[ADDR_W-1:OFFSET_W];
-      ar_slot_q <= '0;
+    end else if (walker_load) begin
+      ar_beat_q <= segment_beat_q;
     end else if (ar_step) begin
       ar_beat_q <= {next_block, BEAT_INDEX_W'(0)};
-      ar_slot_q <= ar_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_slot_q <= '0;
+    end else if (pass_start) begin
+      ar_slot_q <= '0;
+    end else if (ar_step) begin
+      ar_slot_q <= next_slot(ar_slot_q);
     end
   end
 
@@ -263,7 +396,7 @@ module lhj_rd
       ar_left_q <= '0;
     end else if (pass_start || stopping) begin
       ar_left_q <= '0;
-    end else if (setup_q) begin
+    end else if (walker_load) begin
       ar_left_q <= read_beats;
     end else if (ar_step) begin
       ar_left_q <= ar_left_q - COUNT_W'(ar_take);
@@ -282,6 +415,11 @@ module lhj_rd
       arid_q <= RD_ID_W'(ar_slot_q);
       araddr_q <= {ar_beat_q, OFFSET_W'(0)};
       arlen_q <= AXI_LEN_W'(ar_take - 1'b1);
+    end else if (side_load) begin
+      arvalid_q <= 1'b1;
+      arid_q <= side_id_i;
+      araddr_q <= side_addr_i;
+      arlen_q <= side_len_i;
     end else if (m_axi_arready_i) begin
       arvalid_q <= 1'b0;
     end
@@ -409,10 +547,28 @@ module lhj_rd
 
   // Describe the item
   always_comb begin
+    logic segment_end;
+    segment_end = (items_left_q == COUNT_W'(1));
     issue_item.produce = !first_item_q;
-    issue_item.meta.last = (items_left_q == COUNT_W'(1));
-    issue_item.meta.lane_valid = issue_item.meta.last ? last_lanes_q : '1;
+    issue_item.offset = drain_offset_q;
+    issue_item.meta.last = segment_end && drain_last_q;
+    issue_item.meta.lane_valid = segment_end ? last_lanes_q : '1;
     issue_item.meta.tuple_start = start_lanes & issue_item.meta.lane_valid;
+  end
+
+  // Start the next segment once the current one has issued every item
+  assign drain_load = (items_left_q == '0) && segment_waiting && !stopping && !pass_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_offset_q <= '0;
+      last_lanes_q   <= '0;
+      drain_last_q   <= 1'b0;
+    end else if (drain_load) begin
+      drain_offset_q <= drain_segment.offset;
+      last_lanes_q   <= drain_segment.last_lanes;
+      drain_last_q   <= drain_segment.last;
+    end
   end
 
   // Advance the drain
@@ -434,9 +590,11 @@ module lhj_rd
     end else if (stopping) begin
       items_left_q <= '0;
       reads_left_q <= '0;
-    end else if (setup_q) begin
-      items_left_q <= COUNT_W'((lane_count_q + LANE_COUNT_W'(2 * LANES - 1)) >> $clog2(LANES));
-      reads_left_q <= read_beats;
+    end else if (drain_load) begin
+      items_left_q <= drain_segment.items;
+      reads_left_q <= drain_segment.reads;
+      first_item_q <= 1'b1;
+      odd_beat_q   <= 1'b0;
     end else if (issue) begin
       items_left_q <= items_left_q - 1'b1;
       first_item_q <= 1'b0;
@@ -444,7 +602,7 @@ module lhj_rd
       if (read_issue) begin
         reads_left_q <= reads_left_q - 1'b1;
         if (slot_done) begin
-          drain_slot_q  <= drain_slot_q + 1'b1;
+          drain_slot_q  <= next_slot(drain_slot_q);
           drain_index_q <= '0;
         end else begin
           drain_index_q <= drain_index_q + 1'b1;
@@ -454,8 +612,9 @@ module lhj_rd
   end
 
   // Find the row that follows the head
-  assign next_row = slot_last ? {drain_slot_q + 1'b1, BEAT_INDEX_W'(0)} :
-      {drain_slot_q, drain_index_q + 1'b1};
+  assign next_row = slot_last ? {next_slot(
+      drain_slot_q
+  ), BEAT_INDEX_W'(0)} : {drain_slot_q, drain_index_q + 1'b1};
   assign next_ready = row_valid_q[next_row] || (rob_write && (write_row == next_row));
 
   // The valid bit of the head row is looked up a cycle ahead, so the row lookup
@@ -499,7 +658,7 @@ module lhj_rd
       .in_valid_i (item2_valid_q && item2_q.produce && !stopping),
       .in_low_i   (previous_q),
       .in_high_i  (rob_rdata),
-      .offset_i   (offset_q),
+      .offset_i   (item2_q.offset),
       .in_meta_i  (item2_q.meta),
       .out_valid_o(rotate_valid),
       .out_data_o (rotate_data),
@@ -582,8 +741,42 @@ module lhj_rd
   logic [31:0] credit_sum;
   logic beat_stall;
   logic [ROB_ROWS-1:0] busy_rows;
-  logic [RD_OUTSTANDING-1:0] younger_slots;
+  logic [BODY_SLOTS-1:0] younger_slots;
   logic oldest_last;
+  logic [63:0] setup_last_beat;
+  logic [63:0] walk_first_beat_q;
+  logic [63:0] walk_last_beat_q;
+  logic ar_side_q;
+  logic drain_started_q;
+
+  // Keep the input beats of the segment behind each burst
+  assign setup_last_beat = (64'({segment_beat_q, offset_q}) + (64'(lane_count_q) << 3) - 64'd1) >>
+      OFFSET_W;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_first_beat_q <= '0;
+      walk_last_beat_q <= '0;
+      input_first_beat <= '0;
+      input_last_beat <= '0;
+      ar_side_q <= 1'b0;
+      drain_started_q <= 1'b0;
+    end else begin
+      if (walker_load) begin
+        walk_first_beat_q <= 64'(segment_beat_q);
+        walk_last_beat_q  <= setup_last_beat;
+      end
+      if (ar_load) begin
+        input_first_beat <= walk_first_beat_q;
+        input_last_beat <= walk_last_beat_q;
+        ar_side_q <= 1'b0;
+      end else if (side_load) begin
+        ar_side_q <= 1'b1;
+      end
+      if (pass_start) drain_started_q <= 1'b0;
+      else if (drain_load) drain_started_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     for (int unsigned row = 0; row < ROB_ROWS; row++) begin
@@ -594,16 +787,13 @@ module lhj_rd
   assign inflight = INFLIGHT_W'(item1_valid_q && item1_q.produce) +
       INFLIGHT_W'(item2_valid_q && item2_q.produce) + INFLIGHT_W'(rotate_valid);
   assign credit_sum = 32'(credit_q) + 32'(queue_count) + 32'(beat_valid_q) + 32'(inflight);
-  assign input_first_beat = 64'(cfg_i.in_addr) >> OFFSET_W;
-  assign input_last_beat = (64'(cfg_i.in_addr) + (64'(cfg_i.length) << (3 + cfg_i.tuple_size[1:0])) -
-                            64'd1) >> OFFSET_W;
   assign burst_first_beat = 64'(m_axi_araddr_o) >> OFFSET_W;
   assign burst_last_beat = burst_first_beat + 64'(m_axi_arlen_o);
   assign burst_end_index = 32'(m_axi_araddr_o[OFFSET_W+:BEAT_INDEX_W]) + 32'(m_axi_arlen_o);
   assign beat_stall = beat_valid_o && !beat_ready_i && !stopping;
 
   // Find the head burst still owed with every younger burst back
-  assign younger_slots = slot_busy_q & ~(RD_OUTSTANDING'(1) << drain_slot_q);
+  assign younger_slots = slot_busy_q & ~(BODY_SLOTS'(1) << drain_slot_q);
   assign oldest_last = slot_pending_q[drain_slot_q] && (younger_slots != '0) &&
       ((slot_pending_q & younger_slots) == '0);
 `endif
@@ -611,11 +801,15 @@ module lhj_rd
   `LHJ_ASSERT_HANDSHAKE(ArStable_A, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
   `LHJ_ASSERT(ArIdStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arid_o))
   `LHJ_ASSERT(ArLenStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arlen_o))
-  `LHJ_ASSERT(ArAfterFirstBeat_A, m_axi_arvalid_o |-> burst_first_beat >= input_first_beat)
-  `LHJ_ASSERT(ArBeforeLastBeat_A, m_axi_arvalid_o |-> burst_last_beat <= input_last_beat)
+  `LHJ_ASSERT(ArAfterFirstBeat_A,
+              m_axi_arvalid_o && !ar_side_q |-> burst_first_beat >= input_first_beat)
+  `LHJ_ASSERT(ArBeforeLastBeat_A,
+              m_axi_arvalid_o && !ar_side_q |-> burst_last_beat <= input_last_beat)
   `LHJ_ASSERT(ArInsideBlock_A, m_axi_arvalid_o |-> burst_end_index < RD_BURST_BEATS)
-  `LHJ_ASSERT(ArSlotBusy_A, m_axi_arvalid_o |-> slot_busy_q[m_axi_arid_o])
-  `LHJ_ASSERT(ArSlotPending_A, m_axi_arvalid_o |-> slot_pending_q[m_axi_arid_o])
+  `LHJ_ASSERT(ArSlotBusy_A, m_axi_arvalid_o && !ar_side_q |-> slot_busy_q[m_axi_arid_o])
+  `LHJ_ASSERT(ArSlotPending_A, m_axi_arvalid_o && !ar_side_q |-> slot_pending_q[m_axi_arid_o])
+  `LHJ_ASSERT(SideIdOutsideSlots_A,
+              m_axi_arvalid_o && ar_side_q |-> 32'(m_axi_arid_o) >= BODY_SLOTS)
   `LHJ_ASSERT(RreadyOutOfReset_A, $past(rst_ni) |-> m_axi_rready_o)
   `LHJ_ASSERT(RForPendingSlot_A, m_axi_rvalid_i |-> slot_pending_q[m_axi_rid_i])
   `LHJ_ASSERT(RLastAtSlotEnd_A,
@@ -625,7 +819,9 @@ module lhj_rd
   `LHJ_ASSERT(RowsInBusySlots_A, (row_valid_q & ~busy_rows) == '0)
   `LHJ_ASSERT(ReadBusySlot_A, read_issue |-> slot_busy_q[drain_slot_q])
   `LHJ_ASSERT(HeadReady_A, head_ready_q == row_valid_q[read_row])
-  `LHJ_ASSERT(NoIssueInSetup_A, setup_q |-> !issue)
+  `LHJ_ASSERT(NoIssueInSetup_A, setup_q && !drain_started_q |-> !issue)
+  `LHJ_ASSERT(SegmentNotEmpty_A, segment_take |-> take_tuples != '0)
+  `LHJ_ASSERT(SegmentQueueRoom_A, walker_load |-> 32'(segment_count) < SEGMENT_DEPTH)
   `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
   `LHJ_ASSERT(NoPushWhenFull_A, queue_push |-> queue_room)
   `LHJ_ASSERT(QueueBehindRegister_A, queue_valid |-> beat_valid_q)
