@@ -331,6 +331,32 @@ void test_resume_probe_between(BpRdBench& bench, Random& random) {
   run_checked(bench, again, RunOptions{}, resume);
 }
 
+// A resume page whose count has dropped to the recorded index or below
+void test_resume_lying(BpRdBench& bench, Random& random) {
+  for (unsigned size = 0; size < 4; ++size) {
+    const std::vector<unsigned> codes(size_t((32768 >> size) / page_capacity(4, size) + 3), 4);
+    const Chain chain = make_chain(bench, random, size, codes, Fill::kFull, 0x1'E000'0000ull);
+    ReadCommand build = chain_read(chain, size, chain.tuples);
+    build.build = true;
+    const Expectation first = bench.expect(build, ResumePoint{});
+    tb::progress(tb::format("build read of %u tuples of %s bytes", build.tuples, kSizeNames[size]));
+    bench.run(build, first, RunOptions{});
+    if (!first.records) throw TestFailure("the reference records no resume point");
+    PageHeader header = bench.read_header(first.record_page);
+    header.tuples = uint32_t(random.range(0, first.record_index));
+    bench.write_header(first.record_page, header);
+    ReadCommand again = build;
+    again.resume = true;
+    again.tuples = uint32_t(chain.tuples - (32768 >> size));
+    const ResumePoint resume{true, first.record_page, first.record_index};
+    const Expectation expected = bench.expect(again, resume);
+    if (!expected.chain_error) throw TestFailure("the reference finds no chain error");
+    tb::progress(tb::format("resumed read at tuple %llu of a page that now holds %u",
+                            (unsigned long long)first.record_index, header.tuples));
+    bench.run(again, expected, RunOptions{});
+  }
+}
+
 // Reordered and held-back bursts
 void test_reorder(BpRdBench& bench, Random& random) {
   for (unsigned round = 0; round < 4; ++round) {
@@ -495,6 +521,7 @@ const std::vector<TestCase>& test_cases() {
       {"resume_inside", test_resume_inside},
       {"resume_rounds", test_resume_rounds},
       {"resume_probe_between", test_resume_probe_between},
+      {"resume_lying", test_resume_lying},
       {"reorder", test_reorder},
       {"backpressure", test_backpressure},
       {"abort", test_abort},
