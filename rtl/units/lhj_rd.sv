@@ -66,10 +66,14 @@ module lhj_rd
   localparam int unsigned OFFSET_W = $clog2(STRB_W);
   localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
   localparam int unsigned ROB_SLOT_W = $clog2(BODY_SLOTS);
+
+  // Slot state is kept for every slot number, used or not, so that no slot
+  // read can pass the end of its array.
+  localparam int unsigned SLOT_ENTRIES = 1 << ROB_SLOT_W;
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
   localparam int unsigned BLOCK_ADDR_W = BEAT_ADDR_W - BEAT_INDEX_W;
   localparam int unsigned TAKE_W = BEAT_INDEX_W + 1;
-  localparam int unsigned ROB_ROWS = BODY_SLOTS * RD_BURST_BEATS;
+  localparam int unsigned ROB_ROWS = SLOT_ENTRIES * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
   localparam int unsigned LANE_COUNT_W = LEN_W + 3;
   localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
@@ -163,10 +167,10 @@ module lhj_rd
   logic [AXI_LEN_W-1:0] arlen_q;
 
   // Slot state
-  logic [BODY_SLOTS-1:0] slot_busy_q;
-  logic [BODY_SLOTS-1:0] slot_pending_q;
-  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_len_q;
-  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
+  logic [SLOT_ENTRIES-1:0] slot_busy_q;
+  logic [SLOT_ENTRIES-1:0] slot_pending_q;
+  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_len_q;
+  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
   logic [ROB_ROWS-1:0] row_valid_q;
 
   // Data channel
@@ -741,7 +745,7 @@ module lhj_rd
   logic [31:0] credit_sum;
   logic beat_stall;
   logic [ROB_ROWS-1:0] busy_rows;
-  logic [BODY_SLOTS-1:0] younger_slots;
+  logic [SLOT_ENTRIES-1:0] younger_slots;
   logic oldest_last;
   logic [63:0] setup_last_beat;
   logic [63:0] walk_first_beat_q;
@@ -793,7 +797,7 @@ module lhj_rd
   assign beat_stall = beat_valid_o && !beat_ready_i && !stopping;
 
   // Find the head burst still owed with every younger burst back
-  assign younger_slots = slot_busy_q & ~(BODY_SLOTS'(1) << drain_slot_q);
+  assign younger_slots = slot_busy_q & ~(SLOT_ENTRIES'(1) << drain_slot_q);
   assign oldest_last = slot_pending_q[drain_slot_q] && (younger_slots != '0) &&
       ((slot_pending_q & younger_slots) == '0);
 `endif
