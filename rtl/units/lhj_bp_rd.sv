@@ -66,6 +66,7 @@ module lhj_bp_rd
   logic [LEN_W-1:0] remaining_q;
   logic [INDEX_W-1:0] start_index_q;
   logic [PAGE_OFFSET_W-1:0] body_offset_q;
+  logic [2:0] resume_shift;
   logic [PAGE_OFFSET_W-1:0] resume_offset;
 
   // Header requests and beats
@@ -158,10 +159,8 @@ module lhj_bp_rd
   end
 
   // Find the first tuple of a resumed page
-  assign resume_offset = PAGE_OFFSET_W'(HEADER_BYTES) +
-      (PAGE_OFFSET_W'(record_index_q) << (3 + tuple_log2_lanes(
-      read_i.size
-  )));
+  assign resume_shift = 3'd3 + 3'(tuple_log2_lanes(read_i.size));
+  assign resume_offset = PAGE_OFFSET_W'(HEADER_BYTES) + (PAGE_OFFSET_W'(record_index_q) << resume_shift);
 
   // Walk the chain
   // Only one header is between its request and its decision, so the page
