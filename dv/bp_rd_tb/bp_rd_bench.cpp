@@ -230,6 +230,12 @@ void BpRdBench::step() {
   previous_arvalid_ = sample.ar_valid;
   previous_handshake_ = sample.ar_valid && sample.ar_ready;
 
+  // Time each header request from the arrival of the header before it
+  if (sample.r_valid && sample.r_ready && sample.r_id == kHeaderId && header_first_beat_) header_arrival_ = cycle_;
+  if (sample.r_valid && sample.r_ready && sample.r_id == kHeaderId) header_first_beat_ = sample.r_last;
+  if (sample.ar_valid && sample.ar_ready && sample.ar_id == kHeaderId && header_next_ > 1)
+    result_.header_gap = std::max(result_.header_gap, cycle_ - header_arrival_);
+
   // Track bursts by ID
   if (sample.r_valid && sample.r_ready) {
     if (outstanding_[sample.r_id] == 0) fail(tb::format("R beat for ID %u with no burst", sample.r_id));
@@ -381,8 +387,9 @@ RunResult BpRdBench::run(const ReadCommand& command, const Expectation& expected
   }
   if (!result_.aborted && !result_.read_error && header_next_ != expected.header_pages.size())
     fail(tb::format("%zu of %zu headers read", header_next_, expected.header_pages.size()));
-  tb::progress(tb::format("read done: %zu beats, %zu body beats, %zu headers, %llu cycles%s%s%s", out_next_,
-                          body_next_, header_next_, (unsigned long long)result_.cycles,
+  tb::progress(tb::format("read done: %zu beats, %zu body beats, %zu headers, %llu cycles, header gap %llu%s%s%s",
+                          out_next_, body_next_, header_next_, (unsigned long long)result_.cycles,
+                          (unsigned long long)result_.header_gap,
                           result_.chain_error ? ", chain error" : "", result_.read_error ? ", read error" : "",
                           result_.aborted ? ", aborted" : ""));
   expected_ = nullptr;

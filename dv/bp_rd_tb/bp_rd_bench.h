@@ -89,6 +89,8 @@ struct RunResult {
   bool chain_error = false;
   bool read_error = false;
   bool aborted = false;
+  // Longest wait from a header's first beat to the request of the next one
+  uint64_t header_gap = 0;
 };
 
 class BpRdBench {
@@ -135,6 +137,8 @@ class BpRdBench {
   bool step_chain_error_ = false;
   bool step_idle_ = false;
   bool rready_due_ = false;
+  bool header_first_beat_ = true;
+  uint64_t header_arrival_ = 0;
 
   // Checks of the running read
   const Expectation* expected_ = nullptr;
