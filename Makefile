@@ -24,7 +24,6 @@ include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/meta_tb/meta.mk
-include dv/bp_rd_tb/bp_rd.mk
 include dv/model/model.mk
 include tools/tools.mk
 include tools/pnr.mk
