@@ -214,3 +214,91 @@ reasons the rows give.
      - wrong specification
      - The row now gives the offset by the handshake. This is a change of the documents only.
      - top ``meet_submit_take``, ``enable_clear_take`` (which locates the take through the ``ABORT`` rows)
+
+Build-and-probe engine
+----------------------
+
+The engine's plan was reviewed before its RTL was written, by a reviewer who had
+no part in it, looking at ordinary operation, limits, errors and mode changes,
+and the budgets. Its cases E1 to E5 follow. Every pair of equal keys meeting in
+exactly one round (``N = C``, ``C + 1`` and ``2.5 C``), lane linking within a
+group and head forwarding across the read-modify-write window, the alternating
+regions with the wait for B responses, the read and bank arithmetic of J1 and
+J3, the write budget of J4, the header walk at 4 KB pages, lying headers, the RAM
+sizes, the clock on the long paths, an output capacity of zero,
+``OUTPUT_FULL``, empty sides and the order of an abort were worked through and
+found sound.
+
+The plan was then refined into the interfaces between the units: link rows
+beside the node rows, ARID 15 for page headers, two token ports between probe
+and emit split by context parity, the context returned by emit after the last
+token, and stream ends marked by close lines. A second reviewer with no part in
+that work took the refinement through the same kind of cases, and its faults are
+E6 to E10. Same-bucket lanes and consecutive beats inside the read-modify-write
+window, a chain whose nodes share a row, link rows over partial beats and in a
+later round, a context freed while one of its tokens is in flight, DEFER and
+MATCH of one context, backpressure from the write port back to the read
+channel, a 128-byte record, an empty close line, ``TABLE_NUMBERS = 2``, an abort
+during a sweep between rounds and a reset in the build and in the probe phase
+were worked through and found sound. Test names refer to the engine's top-level
+list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A reset clears the table number but not the head RAM. Job A, the first after the reset with table number 0, leaves key 7 at node 6. A reset in the middle of the probe phase follows, and job B, again with number 0, probes key 7, reads A's entry as current and joins A's tuple, so the count is 1 instead of 0. With other stale heads node 3 links to 7 and 7 to 3, and the walk never ends. Random RAM contents at power-up do the same.
+     - data corruption, hang
+     - The head table is swept after every reset, as when the table number wraps, and no descriptor is taken until the sweep has ended. Number 0 is the swept value and is never current.
+     - engine top ``reset_build``, ``reset_probe``, ``random_init``, ``regs``; engine build ``sweep_random``
+   * - E2
+     - 1,001 probe tuples of 8 bytes and ``N = 2C + 1``. Region 1 at the overflow address plus 8,008 starts inside a line. Rounded up, a hot key that defers every probe writes 56 bytes past the area, and rounded down, round 1's first burst overwrites tuple 1,000 of round 0's list before it is read.
+     - data corruption
+     - Region 1 starts at the overflow address plus ``roundup(M * P, 64)``, and validation asks for twice that length.
+     - engine top ``overflow_layout``, ``hot_rounds``, ``validation``
+   * - E3
+     - J2 at 1.8 records per cycle needs 3.6 hops and 1.8 emit reads of the node store per cycle at a load factor of 1, against four slots, so at most 1.33 records per cycle if emit shares the slots.
+     - target missed
+     - A hop reads the whole build tuple with its row and carries it with the match, so emit never reads the node store. Hop requests wait in per-bank queues, and J2 runs at 2^15 buckets for 16,384 build tuples.
+     - engine top ``rate_j2``
+   * - E4
+     - J5 asked for 90% of read bandwidth on page chains, which a join limited by its write port cannot reach, and which for the build phase is above J1's own target.
+     - target missed
+     - J5 is J1's build and J3's probe on page chains, each phase within 5% of the same job on dense arrays, with 4 KB pages measured and listed.
+     - engine top ``rate_j5``
+   * - E5
+     - The head table had eight banks taking one read-modify-write per cycle, but a read-modify-write uses a one-port macro twice, so eight banks are fully busy at four inserts per cycle.
+     - target at risk
+     - Sixteen one-port head banks, each taking one read-modify-write every two cycles.
+     - engine top ``rate_j1``; engine build ``j1_radix``, ``j1_hash``
+   * - E6
+     - A one-round job with four records of 16 bytes. Emit sends one result line, and the end of the round closes the empty deferred stream and waits for the write manager to go idle. The write manager holds the result line until its 512-byte block fills or the result stream closes, which happens only after the round, so idle never comes. Every job whose result lines end off a block boundary hangs.
+     - hang
+     - The write manager's idle allows an open stream's lines that wait for their block, so the end of a round waits only for what can be written. The end of the job closes the result stream before it waits.
+     - engine wr ``settle_result_line``, ``settle_rounds``, ``idle_b_outstanding``; engine top ``smoke``, ``rounds``
+   * - E7
+     - A malformed header whose last beat is accepted in cycle t. The read manager found the fault four or more cycles later, so body reads and writes could still be newly requested after t + 1, and a read error on another ID at t + 2 was reported in place of ``CHAIN_ERROR``.
+     - wrong status, protocol
+     - See the known issues of the README for the state of this case.
+     - engine top ``chain_errors``
+   * - E8
+     - J2 with random unique keys. 21% of the matches are not at the end of their chain, so the walk ends with a RETIRE token, and two token ports carrying 1.21 tokens per probe cap J2 at 1.65 records per cycle.
+     - target missed
+     - Probe holds back each walk's latest match, so that most walks end on a MATCH marked last, and RETIRE tokens are rare.
+     - engine top ``rate_j2``; engine probe ``rate_j2``
+   * - E9
+     - A 64-byte probe tuple whose second beat is late. If its head lookup started with the first beat, a MATCH could reach emit before the second half of the tuple was stored, and emit would read half a tuple.
+     - data corruption
+     - A 64-byte probe tuple takes its context with its first beat and starts its lookup with its second, so no token leaves before the whole tuple is stored.
+     - engine top ``tuple_sizes`` with ``+busy+1``; engine probe ``size_pairs_key64``
+   * - E10
+     - The interface said that the next header is read as soon as the current one arrives. On the last page of a chain, or once the count is reached, that reads a header outside every source.
+     - wrong specification
+     - The interface now reads the next header only when the chain continues past the current page.
+     - engine top ``sources``, ``chain_errors``
