@@ -39,7 +39,6 @@ package lhj_bp_pkg;
   localparam int unsigned ROW_HALVES = 2;
   localparam int unsigned NODES_PER_ROW_MAX = 8;
   localparam int unsigned LINK_ROW_W = NODES_PER_ROW_MAX * NODE_W;
-  localparam int unsigned TABLE_READ_LATENCY = 2;
 
   // Probe contexts and the token streams to emit
   localparam int unsigned CONTEXTS = 64;
