@@ -459,8 +459,9 @@ A chain is malformed, and the job ends with ``CHAIN_ERROR``, when a header that
 the engine reads has a tuple count of zero or above the page's capacity, a size
 code above 4, or the last-page flag while fewer tuples than the count have been
 read up to and including that page, or when the chain continues to a next-page
-address that is not 4 KB aligned or to a page that ends above 2^48. The job
-then ends as after a read error.
+address that is not 4 KB aligned or to a page that ends above 2^48. A malformed
+header is found in the fourth cycle after the cycle that accepts its first beat,
+and the job then ends as after a read error accepted in that cycle.
 
 Writes
 ------
@@ -487,7 +488,7 @@ A read response other than OKAY ends the job with ``READ_ERROR``, a write
 response other than OKAY with ``WRITE_ERROR``, and a malformed page header with
 ``CHAIN_ERROR``. From the cycle after the one that accepts the error response
 no ARVALID or AWVALID of the job is newly asserted (for ``CHAIN_ERROR``, from the
-cycle after the one that accepts the header's last beat). An ARVALID or AWVALID
+cycle after the one in which the malformed header is found). An ARVALID or AWVALID
 already asserted stays asserted until its handshake, and the W beats of every
 accepted AW are sent. Every outstanding R beat and B response is then accepted.
 The completion is posted after the last of them, with the code of the first
@@ -541,8 +542,12 @@ Where requests meet
      - accepted in any order
    * - a read error and a write error in the same cycle
      - ``READ_ERROR`` is reported
-   * - a malformed header and a read error on another ID in the same cycle
+   * - a malformed header found in the cycle in which a read error is accepted
      - ``READ_ERROR`` is reported
+   * - a malformed header found in the cycle in which a write error is accepted
+     - ``CHAIN_ERROR`` is reported
+   * - errors in different cycles
+     - the code of the first is reported, a malformed header counting from the cycle in which it is found
    * - ``ABORT`` in the cycle an error response is accepted
      - the error code is posted
    * - ``ABORT`` while the job runs, one or more cycles before it accepts an error response
