@@ -285,8 +285,8 @@ list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``
    * - E7
      - A malformed header whose last beat is accepted in cycle t. The read manager found the fault four or more cycles later, so body reads and writes could still be newly requested after t + 1, and a read error on another ID at t + 2 was reported in place of ``CHAIN_ERROR``.
      - wrong status, protocol
-     - See the known issues of the README for the state of this case.
-     - engine top ``chain_errors``
+     - A header is checked in a fixed pipeline that does not wait for the page to be taken, so the fault is found in the fourth cycle after the header's first beat. The interface places the stop and the order of errors from that cycle.
+     - engine top ``chain_errors``; engine rd ``chain_error_zero``, ``chain_error_over``, ``chain_error_last``
    * - E8
      - J2 with random unique keys. 21% of the matches are not at the end of their chain, so the walk ends with a RETIRE token, and two token ports carrying 1.21 tokens per probe cap J2 at 1.65 records per cycle.
      - target missed
