@@ -45,7 +45,6 @@ module lhj_bp_rd
   localparam int unsigned PAGE_OFFSET_W = 16;
   localparam int unsigned HEADER_BYTES = 64;
   localparam int unsigned PAGE_CODE_MAX = 4;
-  localparam int unsigned HEADER_BURSTS_W = 2;
   localparam logic [AXI_LEN_W-1:0] HEADER_LEN = AXI_LEN_W'(1);
 
   // Page header, bytes 0 to 15 of line 0
@@ -72,9 +71,10 @@ module lhj_bp_rd
   // Header requests and beats
   logic [PAGE_ADDR_W-1:0] page_q;
   logic request_q;
+  logic request_valid;
   logic request_taken;
   logic await_q;
-  logic [HEADER_BURSTS_W-1:0] header_bursts_q;
+  logic header_open_q;
   logic header_first_q;
   logic header_accept;
   logic header_capture;
@@ -109,6 +109,7 @@ module lhj_bp_rd
 
   // Compared header
   logic compare_valid_q;
+  logic compare_first_q;
   logic [LEN_W:0] rest_q;
   logic resume_in_avail_q;
   logic resume_in_rest_q;
@@ -116,7 +117,7 @@ module lhj_bp_rd
   logic next_used_q;
 
   // Decision
-  logic decide;
+  logic take;
   logic more;
   logic bad;
   logic resume_here;
@@ -176,7 +177,7 @@ module lhj_bp_rd
       start_index_q <= read_i.resume ? record_index_q : '0;
       body_offset_q <= read_i.resume ? resume_offset : PAGE_OFFSET_W'(HEADER_BYTES);
       remaining_q <= read_i.tuples;
-    end else if (decide && !bad && more) begin
+    end else if (take && more) begin
       page_q <= next_page_q;
       start_index_q <= '0;
       body_offset_q <= PAGE_OFFSET_W'(HEADER_BYTES);
@@ -199,7 +200,7 @@ module lhj_bp_rd
       if (request_taken) begin
         request_q <= 1'b0;
         await_q   <= 1'b1;
-      end else if (decide && !bad && more) begin
+      end else if (take && more) begin
         request_q <= 1'b1;
       end
       if (header_capture) await_q <= 1'b0;
@@ -214,17 +215,22 @@ module lhj_bp_rd
   assign header_capture = header_accept && header_first_q && await_q && !stopping;
   assign header = page_header_t'(m_axi_rdata_i[$bits(page_header_t)-1:0]);
 
-  // Count header bursts until their last beat
+  // Hold the header burst open until its last beat
+  // The next page is known from the first beat, but its request waits for the
+  // second one, because the interface allows one header read in flight and the
+  // fabric can hold the second beat back for many cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      header_bursts_q <= '0;
-      header_first_q  <= 1'b1;
+      header_open_q  <= 1'b0;
+      header_first_q <= 1'b1;
     end else begin
-      header_bursts_q <= header_bursts_q + HEADER_BURSTS_W'(request_taken) -
-          HEADER_BURSTS_W'(header_accept && m_axi_rlast_i);
+      if (request_taken) header_open_q <= 1'b1;
+      else if (header_accept && m_axi_rlast_i) header_open_q <= 1'b0;
       if (header_accept) header_first_q <= m_axi_rlast_i;
     end
   end
+
+  assign request_valid = request_q && !header_open_q;
 
   // Capture the header straight from the data channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,8 +286,16 @@ module lhj_bp_rd
       compare_valid_q <= 1'b0;
     end else if (check_valid_q) begin
       compare_valid_q <= 1'b1;
-    end else if (decide) begin
+    end else if (take) begin
       compare_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_first_q <= 1'b0;
+    end else begin
+      compare_first_q <= check_valid_q && !stopping;
     end
   end
 
@@ -295,17 +309,20 @@ module lhj_bp_rd
     end
   end
 
-  // Decide on the page once the segment register is free
-  assign decide = compare_valid_q && (!segment_valid_q || segment_ready) && !stopping;
+  // Take a good page once the segment register is free
+  assign take = compare_valid_q && !bad && (!segment_valid_q || segment_ready) && !stopping;
   assign more = !rest_q[LEN_W] && (rest_q[LEN_W-1:0] != '0);
   assign bad = bad_q || (more && next_used_q);
   assign resume_here = build_q && !found_q && (more ? resume_in_avail_q : resume_in_rest_q);
 
+  // Flag a bad page in its first compare cycle
+  // The error does not wait for the segment register, so it comes exactly four
+  // cycles after the header's first beat and the job stops at a known cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_error_q <= 1'b0;
     end else begin
-      chain_error_q <= decide && bad;
+      chain_error_q <= compare_first_q && bad && !stopping;
     end
   end
 
@@ -321,7 +338,7 @@ module lhj_bp_rd
     end else if (read_start) begin
       to_resume_q <= node_capacity(read_i.size);
       found_q <= !(read_i.build && read_i.chain);
-    end else if (decide && !bad) begin
+    end else if (take) begin
       if (resume_here) begin
         found_q <= 1'b1;
         record_page_q <= page_q;
@@ -346,7 +363,7 @@ module lhj_bp_rd
       segment_last_q   <= 1'b1;
     end else if (stopping) begin
       segment_valid_q <= 1'b0;
-    end else if (decide && !bad) begin
+    end else if (take) begin
       segment_valid_q  <= 1'b1;
       segment_addr_q   <= body_addr_q;
       segment_tuples_q <= more ? avail_q : remaining_q;
@@ -381,7 +398,7 @@ module lhj_bp_rd
       .segment_addr_i  (segment_addr_q),
       .segment_tuples_i(segment_tuples_q),
       .segment_last_i  (segment_last_q),
-      .side_valid_i    (request_q),
+      .side_valid_i    (request_valid),
       .side_ready_o    (request_taken),
       .side_id_i       (BP_HEADER_ID),
       .side_addr_i     ({page_q, PAGE_LSB'(0)}),
@@ -404,18 +421,38 @@ module lhj_bp_rd
       .beat_o          (beat_o)
   );
 
-  assign idle_o = body_idle && !request_q && !await_q && (header_bursts_q == '0) && !capture_valid_q &&
+  assign idle_o = body_idle && !request_q && !await_q && !header_open_q && !capture_valid_q &&
       !check_valid_q && !compare_valid_q && !segment_valid_q && !chain_error_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  logic header_in_flight_q;
+
+  // Track a header read from its address handshake to its last beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_in_flight_q <= 1'b0;
+    end else if (m_axi_arvalid_o && m_axi_arready_i && (m_axi_arid_o == BP_HEADER_ID)) begin
+      header_in_flight_q <= 1'b1;
+    end else if (header_accept && m_axi_rlast_i) begin
+      header_in_flight_q <= 1'b0;
+    end
+  end
+`endif
+
   `LHJ_ASSERT_HANDSHAKE(ArStable_A, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
   `LHJ_ASSERT(ArIdStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arid_o))
   `LHJ_ASSERT(ArLenStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arlen_o))
   `LHJ_ASSERT(
       HeaderAligned_A,
       m_axi_arvalid_o && (m_axi_arid_o == BP_HEADER_ID) |-> (m_axi_araddr_o[PAGE_LSB-1:0] == '0) && (m_axi_arlen_o == HEADER_LEN))
-  `LHJ_ASSERT(HeaderBurstsBound_A, header_bursts_q <= HEADER_BURSTS_W'(2))
-  `LHJ_ASSERT(HeaderBeatOwed_A, header_accept |-> header_bursts_q != '0)
+  `LHJ_ASSERT(HeaderBeatOwed_A, header_accept |-> header_open_q)
+  `LHJ_ASSERT(HeaderOneInFlight_A,
+              m_axi_arvalid_o && (m_axi_arid_o == BP_HEADER_ID) |-> !header_in_flight_q)
+  `LHJ_ASSERT(ChainErrorTime_A, chain_error_o |-> $past(header_capture, 4))
+  `LHJ_ASSERT(ChainErrorFirstCompare_A, compare_first_q |-> $past(header_capture, 3))
+  `LHJ_ASSERT(ChainErrorOnBadPage_A, compare_first_q && bad && !stopping |=> chain_error_o)
+  `LHJ_ASSERT(BadPageNotHeld_A, compare_valid_q && bad |-> compare_first_q || stopping)
   `LHJ_ASSERT(OneHeaderAwaited_A,
               await_q |-> !request_q && !capture_valid_q && !check_valid_q && !compare_valid_q)
   `LHJ_ASSERT(ChainErrorPulse_A, chain_error_o |=> !chain_error_o)
