@@ -222,6 +222,10 @@ void BpRdBench::step() {
     fail("address request changed before ARREADY");
   const bool fresh = sample.ar_valid && (!previous_arvalid_ || previous_handshake_);
   if (fresh && stopped_ && cycle_ > stop_cycle_) fail("ARVALID newly asserted after the stop");
+  if (fresh) result_.last_fresh_ar_cycle = cycle_;
+  if (sample.ar_valid && sample.ar_id == kHeaderId && outstanding_[kHeaderId] != 0)
+    fail(tb::format("header read at %s presented while a header burst is outstanding",
+                    tb::hex(sample.ar_addr).c_str()));
   if (sample.ar_valid && sample.ar_ready) check_ar(sample);
   ar_held_ = sample.ar_valid && !sample.ar_ready;
   ar_held_addr_ = sample.ar_addr;
@@ -231,10 +235,22 @@ void BpRdBench::step() {
   previous_handshake_ = sample.ar_valid && sample.ar_ready;
 
   // Time each header request from the arrival of the header before it
-  if (sample.r_valid && sample.r_ready && sample.r_id == kHeaderId && header_first_beat_) header_arrival_ = cycle_;
+  if (sample.r_valid && sample.r_ready && sample.r_id == kHeaderId && header_first_beat_) {
+    header_arrival_ = cycle_;
+    ++header_arrivals_;
+    if (expected_ && header_arrivals_ == expected_->header_pages.size()) result_.last_header_cycle = cycle_;
+  }
   if (sample.r_valid && sample.r_ready && sample.r_id == kHeaderId) header_first_beat_ = sample.r_last;
   if (sample.ar_valid && sample.ar_ready && sample.ar_id == kHeaderId && header_next_ > 1)
     result_.header_gap = std::max(result_.header_gap, cycle_ - header_arrival_);
+
+  // Check that a malformed header is found in the fourth cycle after its first beat
+  if (top_->chain_error_o) {
+    result_.chain_error_cycle = cycle_;
+    if (cycle_ != header_arrival_ + 4)
+      fail(tb::format("chain error %llu cycles after the header's first beat, expected 4",
+                      (unsigned long long)(cycle_ - header_arrival_)));
+  }
 
   // Track bursts by ID
   if (sample.r_valid && sample.r_ready) {
@@ -328,6 +344,7 @@ RunResult BpRdBench::run(const ReadCommand& command, const Expectation& expected
   }
   body_next_ = 0;
   header_next_ = 0;
+  header_arrivals_ = 0;
   out_next_ = 0;
   stopped_ = false;
   abort_ = false;

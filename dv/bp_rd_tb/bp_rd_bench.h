@@ -91,6 +91,10 @@ struct RunResult {
   bool aborted = false;
   // Longest wait from a header's first beat to the request of the next one
   uint64_t header_gap = 0;
+  // First beat of the last header the chain reaches, chain error, last new ARVALID
+  uint64_t last_header_cycle = 0;
+  uint64_t chain_error_cycle = 0;
+  uint64_t last_fresh_ar_cycle = 0;
 };
 
 class BpRdBench {
@@ -139,6 +143,7 @@ class BpRdBench {
   bool rready_due_ = false;
   bool header_first_beat_ = true;
   uint64_t header_arrival_ = 0;
+  size_t header_arrivals_ = 0;
 
   // Checks of the running read
   const Expectation* expected_ = nullptr;

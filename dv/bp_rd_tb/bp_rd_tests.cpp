@@ -158,21 +158,43 @@ void test_chain_stop(BpRdBench& bench, Random& random) {
   }
 }
 
+// Check the cycle of a chain error and that no address follows it
+void check_chain_error(const RunResult& result) {
+  if (!result.chain_error) throw TestFailure("no chain error");
+  if (result.chain_error_cycle != result.last_header_cycle + 4)
+    throw TestFailure(tb::format("chain error at cycle %llu, the bad header's first beat at %llu",
+                                 (unsigned long long)result.chain_error_cycle,
+                                 (unsigned long long)result.last_header_cycle));
+  if (result.last_fresh_ar_cycle > result.chain_error_cycle)
+    throw TestFailure(tb::format("ARVALID newly asserted at cycle %llu, after the chain error at %llu",
+                                 (unsigned long long)result.last_fresh_ar_cycle,
+                                 (unsigned long long)result.chain_error_cycle));
+  tb::progress(tb::format("chain error at cycle %llu, 4 cycles after the bad header's first beat",
+                          (unsigned long long)result.chain_error_cycle));
+}
+
 // Break one header of a chain and expect the chain error
+// Every other read holds the beats back, so that the bad header often meets a
+// busy segment register.
 void chain_error_case(BpRdBench& bench, Random& random, const char* what, void (*breaker)(PageHeader&, Random&),
                       bool on_head) {
-  for (unsigned size = 0; size < 4; ++size) {
-    const std::vector<unsigned> codes(4, 0);
+  for (unsigned run = 0; run < 8; ++run) {
+    const unsigned size = run % 4;
+    const bool slow = run >= 4;
+    const std::vector<unsigned> codes(slow ? 8 : 4, 0);
     const Chain chain = make_chain(bench, random, size, codes, Fill::kPartial, 0xA000'0000ull);
-    const size_t broken = on_head ? 0 : size_t(random.range(1, 2));
+    const size_t broken = on_head ? 0 : size_t(slow ? random.range(2, 6) : random.range(1, 2));
     PageHeader header = bench.read_header(chain.pages[broken]);
     breaker(header, random);
     bench.write_header(chain.pages[broken], header);
-    tb::progress(tb::format("chain with %s on page %zu, %s-byte tuples", what, broken, kSizeNames[size]));
+    tb::progress(tb::format("chain with %s on page %zu, %s-byte tuples%s", what, broken, kSizeNames[size],
+                            slow ? ", beats held back" : ""));
     const ReadCommand command = chain_read(chain, size, chain.tuples);
     const Expectation expected = bench.expect(command, ResumePoint{});
     if (!expected.chain_error) throw TestFailure("the reference finds no chain error");
-    bench.run(command, expected, RunOptions{});
+    RunOptions options;
+    options.beat_ready = slow ? 0.1 : 1.0;
+    check_chain_error(bench.run(command, expected, options));
   }
 }
 
@@ -230,7 +252,7 @@ void test_chain_error_end(BpRdBench& bench, Random& random) {
     tb::progress(tb::format("single 64 KB page at %s, %s-byte tuples", tb::hex(page).c_str(), kSizeNames[size]));
     const Expectation expected = bench.expect(command, ResumePoint{});
     if (!expected.chain_error) throw TestFailure("the reference finds no chain error");
-    bench.run(command, expected, RunOptions{});
+    check_chain_error(bench.run(command, expected, RunOptions{}));
 
     // A 4 KB page that ends exactly at 2^48 is legal
     header.size_code = 0;
@@ -353,7 +375,32 @@ void test_resume_lying(BpRdBench& bench, Random& random) {
     if (!expected.chain_error) throw TestFailure("the reference finds no chain error");
     tb::progress(tb::format("resumed read at tuple %llu of a page that now holds %u",
                             (unsigned long long)first.record_index, header.tuples));
-    bench.run(again, expected, RunOptions{});
+    check_chain_error(bench.run(again, expected, RunOptions{}));
+  }
+}
+
+// Partly filled pages behind a slow fabric
+// Long and varying latency, interleaved bursts and gaps in the data let a
+// header's second beat arrive long after its first, while the next page is
+// already known.
+void test_chain_slow_headers(BpRdBench& bench, Random& random) {
+  bench.hbm().config.min_latency = 20;
+  bench.hbm().config.max_latency = 900;
+  bench.hbm().config.interleave_reads = true;
+  bench.hbm().config.backpressure = true;
+  bench.hbm().config.gaps = true;
+  bench.hbm().config.gap_probability = 0.6;
+  bench.hbm().config.ready_probability = 0.3;
+  bench.hbm().config.channels = tb::kChannelAr | tb::kChannelR;
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned size = round % 4;
+    const Chain chain = make_chain(bench, random, size, std::vector<unsigned>(random.range(8, 16), 0), Fill::kPartial,
+                                   0x2'4000'0000ull);
+    RunOptions options;
+    options.beat_ready = round < 4 ? 1.0 : 0.5;
+    tb::progress(tb::format("slow chain of %zu partly filled 4 KB pages, %s-byte tuples, %llu tuples",
+                            chain.pages.size(), kSizeNames[size], (unsigned long long)chain.tuples));
+    run_checked(bench, chain_read(chain, size, chain.tuples), options);
   }
 }
 
@@ -510,6 +557,7 @@ const std::vector<TestCase>& test_cases() {
       {"chain_64k", test_chain_64k},
       {"chain_mixed", test_chain_mixed},
       {"chain_stop", test_chain_stop},
+      {"chain_slow_headers", test_chain_slow_headers},
       {"chain_error_zero", test_chain_error_zero},
       {"chain_error_over", test_chain_error_over},
       {"chain_error_code", test_chain_error_code},
