@@ -79,7 +79,7 @@ class Source {
       // Check it
       if (code > kLargestPageCode) return false;
       const uint64_t page_bytes = kPageAlign << code;
-      if (page.first > 0 && page.addr + page_bytes > kAddressLimit) return false;
+      if (page.addr + page_bytes > kAddressLimit) return false;
       if (count == 0 || count > (page_bytes - kHeaderBytes) / size_) return false;
       const uint64_t end = page.first + count;
       if ((flags & 1) && end < to) return false;

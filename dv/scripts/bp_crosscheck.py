@@ -142,7 +142,7 @@ def gather_chain(image, head, count, size):
         if code > 4:
             raise ChainError(f"size code {code} at {page:#x}")
         page_bytes = PAGE_ALIGN << code
-        if pages and page + page_bytes > ADDRESS_LIMIT:
+        if page + page_bytes > ADDRESS_LIMIT:
             raise ChainError(f"page {page:#x} ends above 2^48")
         if tuples == 0 or tuples > (page_bytes - 64) // size:
             raise ChainError(f"count {tuples} at {page:#x}")
