@@ -405,9 +405,10 @@ order. You read the head record from ``CPL_HEAD_LO``, ``CPL_HEAD_ROUNDS``,
 Reads
 -----
 
-Each phase reads one source in increasing address order of requests: the build
-source in the build phase of every round, then the probe source in round 0 or
-the deferred list of the previous round. Reads are INCR bursts of 32-byte beats
+Each phase reads one source: the build source in the build phase of every
+round, then the probe source in round 0 or the deferred list of the previous
+round. The body reads of a dense source, and of each page of a chain, are
+requested in increasing address order. Reads are INCR bursts of 32-byte beats
 with ARLEN at most 15. Body reads use ARIDs 0 to 14, at most one outstanding
 burst each, and page headers use ARID 15, at most one outstanding. Beats of
 different ARIDs may be interleaved in any order, and beats of one ARID must
@@ -457,9 +458,12 @@ page that holds tuple ``r*C`` and reads that page's header again.
 
 A chain is malformed, and the job ends with ``CHAIN_ERROR``, when a header that
 the engine reads has a tuple count of zero or above the page's capacity, a size
-code above 4, or the last-page flag while fewer tuples than the count have been
-read up to and including that page, or when the chain continues to a next-page
-address that is not 4 KB aligned or to a page that ends above 2^48. A malformed
+code above 4, a page that ends above 2^48, or the last-page flag while fewer
+tuples than the count have been read up to and including that page, or when the
+chain continues to a next-page address that is not 4 KB aligned or at or above
+2^48. In a later round, the header of the page where the build chain resumes is
+also malformed when its count no longer reaches the resume point, which can only
+happen if the page was changed during the job. A malformed
 header is found in the fourth cycle after the cycle that accepts its first beat,
 and the job then ends as after a read error accepted in that cycle.
 
@@ -559,6 +563,6 @@ Where requests meet
    * - ``ABORT`` while the job is in its fetch or validation
      - ``ABORTED`` is posted without any memory access, unless the descriptor fails validation, in which case its validation code is posted
    * - ``ABORT`` during the sweep between rounds
-     - ``ABORTED`` is posted once the sweep has ended
+     - ``ABORTED`` is posted, no later than the end of the sweep, and the next job starts only after a whole sweep
    * - ``ENABLE`` cleared in the cycle the engine takes a descriptor, or in the cycle before it
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
