@@ -272,9 +272,10 @@ Header reads
 A header read is a two-beat burst with ID 15, given to ``lhj_rd`` on its side
 port, which loads the AR register ahead of the burst walk. Its beats do not enter
 the reorder buffer. The first beat is captured straight from the R channel and
-the second is only counted. Only one header is between its request and its
-decision at a time, so the page register names both the page being requested
-and the page being checked. The header then passes three registered stages:
+the second is only counted. A flag set when the request is loaded and cleared by
+the header's last beat keeps the next request back, so at most one header read
+is outstanding even when the memory delays a header's second beat. The header
+then passes three registered stages:
 
 #. Capture of the next-page address, tuple count, last-page flag and size code.
 #. Checks of the size code, the count against the page capacity and against the
@@ -282,15 +283,14 @@ and the page being checked. The header then passes three registered stages:
    address and the tuples available from the start index are formed here.
 #. Comparison with the tuples still owed, and the resume test.
 
-The decision waits for the segment register to be free. A bad header then
-raises ``chain_error_o`` in the next cycle and rd stops as after an abort.
-Otherwise the page becomes a segment (all its available tuples, or the rest of
-the read when fewer are owed), and when more tuples are owed the next page's
-header is requested. Note that the segment register frees only when
-``lhj_rd`` has taken the previous segment, which waits for the bursts of the
-segment before it. Under backpressure from build or probe the decision, and so
-both the chain error and the next header request, can come later than the
-fourth cycle after the header's first beat.
+A bad header raises ``chain_error_o`` in the cycle after the first compare
+cycle, which is the fourth cycle after the header's first beat, whatever the
+state of the segment register, and rd stops as after an abort. Only the taking
+of a good page waits for the segment register to be free. The page then becomes
+a segment (all its available tuples, or the rest of the read when fewer are
+owed), and when more tuples are owed the next page's header is requested. The
+segment register frees only when ``lhj_rd`` has taken the previous segment, so
+under backpressure from build or probe the next header request can wait.
 
 A page's capacity is ``(page_size - 64) / B``, formed by shifts from the size
 code. The page end check applies to each page whose header is read, the next
@@ -889,9 +889,8 @@ The RTL follows the engine's plan except in these places:
 
 - Body reads use 15 IDs and the reorder buffer's 16th slot is unused, because a
   page header needs a separate ID to bypass the in-order drain.
-- The next page header is requested when the current one is decided, not when it
-  arrives, because the decision waits for the segment register and only one
-  header is checked at a time.
+- The next page header is requested when the current page is taken, not when
+  its header arrives, because taking a page waits for the segment register.
 - Hop requests wait as bits of the context state with one candidate per bank,
   not in per-bank queues, because a context waits for one hop at a time and a
   bit per context cannot overflow.
