@@ -10,6 +10,13 @@ from pathlib import Path
 
 UNITS = ["ctrl", "rd", "hash", "hist", "fill", "flush", "meta"]
 
+# Engine units and the files their lines are drawn from
+ENGINE_UNITS = ["bp_rd", "bp_build", "bp_table", "bp_probe", "bp_emit", "bp_wr", "bp_ctrl"]
+ENGINE_FILES = "units/lhj_bp_*.sv"
+
+# The table has no testbench of its own and is run on the build unit testbench
+ENGINE_BENCH = {"bp_table": "bp_build"}
+
 # Words that mark a line as control logic
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|phase|count|ptr|pending|credit|full|empty|done|abort|idle|"
@@ -54,9 +61,9 @@ OPERATORS = [
 ]
 
 
-def unit_of(path):
+def unit_of(path, units=UNITS):
     name = Path(path).stem
-    for unit in UNITS:
+    for unit in units:
         if name == f"lhj_{unit}" or name.startswith(f"lhj_{unit}_"):
             return unit
     return None
@@ -91,10 +98,10 @@ def mutate(code, pattern, replacement):
     return code[: match.start()] + replacement + code[match.end():]
 
 
-def candidate_lines(rtl_dir):
+def candidate_lines(rtl_dir, files="units/*.sv", units=UNITS):
     lines = []
-    for path in sorted(Path(rtl_dir).glob("units/*.sv")):
-        unit = unit_of(path)
+    for path in sorted(Path(rtl_dir).glob(files)):
+        unit = unit_of(path, units)
         if unit is None:
             continue
         in_check = False
@@ -131,6 +138,83 @@ def shuffle(items, seed):
     return [items[int(i)] for i in result.stdout.split()]
 
 
+def engine_lines(rtl_dir):
+    # Name each file by its place in the tree, whichever copy of the RTL was read
+    lines = candidate_lines(rtl_dir, ENGINE_FILES, ENGINE_UNITS)
+    return [(str(Path("rtl") / Path(path).relative_to(rtl_dir)), *rest) for path, *rest in lines]
+
+
+def engine_tests(unit, top_list):
+    lists = [f"{ENGINE_BENCH.get(unit, unit)}_tests.txt"]
+    if top_list:
+        lists.append(top_list)
+    return ", ".join(lists)
+
+
+def spread(lines, share):
+    # Take the shuffled lines of each unit in turn
+    queues = {}
+    for line in lines:
+        queues.setdefault(line[2], []).append(line)
+    taken = []
+    while len(taken) < share and any(queues.values()):
+        for queue in queues.values():
+            if queue and len(taken) < share:
+                taken.append(queue.pop(0))
+    return taken
+
+
+def fault_row(index, line, seed, test):
+    path, number, unit, kind, text = line
+    code = text.split("//")[0]
+    applicable = [op for op in OPERATORS if mutate(code, op[1], op[2])]
+    name, pattern, replacement = shuffle(applicable, seed + index)[0]
+    new = mutate(code, pattern, replacement) + text[len(code):]
+    print(f"M{index:02d} {unit:8s} {kind:7s} {Path(path).name}:{number} {name}")
+    return "\t".join([f"M{index:02d}", unit, kind, path, str(number), name, text.strip(), new.strip(), test, ""])
+
+
+def read_rows(table):
+    lines = table.read_text().splitlines()
+    return lines[0], lines[1:]
+
+
+def draw_engine(args, table):
+    header, rows = read_rows(table)
+    if any(row.split("\t")[1] in ENGINE_UNITS for row in rows):
+        sys.exit(f"{table} already holds engine rows; later engine rows are only added with --add")
+
+    # Count the candidates of each unit and kind
+    pool = engine_lines(args.rtl)
+    print(f"drawing {args.count} engine lines from {len(pool)} candidates")
+    for unit in ENGINE_UNITS:
+        control = sum(1 for line in pool if line[2] == unit and line[3] == "control")
+        data = sum(1 for line in pool if line[2] == unit and line[3] == "data")
+        print(f"  {unit:8s} {control:3d} control {data:3d} data")
+    empty = [unit for unit in ENGINE_UNITS if not any(line[2] == unit for line in pool)]
+    if empty and not args.partial:
+        sys.exit(f"no candidate lines in {', '.join(empty)}; nothing written")
+
+    # Take half control, half data, spread over the units
+    control = shuffle([line for line in pool if line[3] == "control"], args.engine_seed)
+    data = shuffle([line for line in pool if line[3] == "data"], args.engine_seed + 1)
+    chosen = []
+    for kind, group, share in (("control", control, args.count // 2), ("data", data, args.count - args.count // 2)):
+        taken = spread(group, share)
+        if len(taken) < share:
+            if not args.partial:
+                sys.exit(f"only {len(taken)} of {share} {kind} lines can be drawn; nothing written")
+            print(f"warning: only {len(taken)} of {share} {kind} lines drawn")
+        chosen.extend(taken)
+
+    # Append after the last id
+    next_id = max(int(row.split("\t")[0][1:]) for row in rows) + 1
+    for offset, line in enumerate(chosen):
+        rows.append(fault_row(next_id + offset, line, args.engine_seed, engine_tests(line[2], args.top_list)))
+    table.write_text("\n".join([header] + rows) + "\n")
+    print(f"added {len(chosen)} engine rows to {table}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl", default="rtl")
@@ -140,9 +224,18 @@ def main():
     parser.add_argument("--test", default="kill_tests.txt")
     parser.add_argument("--add", type=int, default=0, help="append this many rows to an existing table")
     parser.add_argument("--kind", choices=["control", "data"], default="data", help="kind of the added rows")
+    parser.add_argument("--engine", action="store_true", help="draw from the engine's units")
+    parser.add_argument("--engine-seed", type=int, default=7919)
+    parser.add_argument("--top-list", default="", help="top-level list that engine rows name after their unit list")
+    parser.add_argument("--partial", action="store_true", help="draw what unfinished engine RTL allows")
     args = parser.parse_args()
 
     table = Path(args.table)
+    if args.engine and not table.exists():
+        sys.exit(f"{table} does not exist; engine rows are added to the partitioner's table")
+    if args.engine and not args.add:
+        draw_engine(args, table)
+        return
     if table.exists() and not args.add:
         sys.exit(f"{table} exists; rows are only added by a later draw (--add), never redrawn")
     if args.add:
@@ -186,22 +279,16 @@ def main():
 
 def add_rows(args, table):
     # Append rows drawn from lines that the table does not hold yet
-    lines = table.read_text().splitlines()
-    header, rows = lines[0], lines[1:]
+    header, rows = read_rows(table)
     taken = {(row.split("\t")[3], row.split("\t")[6]) for row in rows}
-    pool = [line for line in candidate_lines(args.rtl)
-            if line[3] == args.kind and (line[0], line[4].strip()) not in taken]
-    drawn = shuffle(pool, args.seed + len(rows))[: args.add]
+    lines = engine_lines(args.rtl) if args.engine else candidate_lines(args.rtl)
+    seed = args.engine_seed if args.engine else args.seed
+    pool = [line for line in lines if line[3] == args.kind and (line[0], line[4].strip()) not in taken]
+    drawn = shuffle(pool, seed + len(rows))[: args.add]
     next_id = max(int(row.split("\t")[0][1:]) for row in rows) + 1
-    for offset, (path, number, unit, kind, text) in enumerate(drawn):
-        index = next_id + offset
-        code = text.split("//")[0]
-        applicable = [op for op in OPERATORS if mutate(code, op[1], op[2])]
-        name, pattern, replacement = shuffle(applicable, args.seed + index)[0]
-        new = mutate(code, pattern, replacement) + text[len(code):]
-        rows.append("\t".join([f"M{index:02d}", unit, kind, path, str(number), name, text.strip(), new.strip(),
-                                args.test, ""]))
-        print(f"M{index:02d} {unit:5s} {kind:7s} {Path(path).name}:{number} {name}")
+    for offset, line in enumerate(drawn):
+        test = engine_tests(line[2], args.top_list) if args.engine else args.test
+        rows.append(fault_row(next_id + offset, line, seed, test))
     table.write_text("\n".join([header] + rows) + "\n")
     print(f"added {len(drawn)} rows to {table}")
 
