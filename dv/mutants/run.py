@@ -16,6 +16,15 @@ SKIP_LINKS = {"rtl", "build", ".git"}
 # Units whose logic differs between the builds, so their mutants also meet the paged list
 PAGED_UNITS = {"ctrl", "hist", "meta", "flush"}
 
+# Engine rows name lists of dv/tests, each run on the testbench of the same name
+ENGINE_UNITS = ["bp_rd", "bp_build", "bp_table", "bp_probe", "bp_emit", "bp_wr", "bp_ctrl"]
+ENGINE_LISTS = Path("dv/tests")
+ENGINE_TOP_LIST = "bp_tests.txt"
+
+# Stop a unit test after 120 s. Unit tests take seconds, so one still running
+# has hung past its watchdog, and its time-out, like any other, is no kill.
+ENGINE_TEST_TIMEOUT = 120
+
 
 def read_table(path):
     with open(path, newline="") as handle:
@@ -47,9 +56,9 @@ def prepare(row, work):
     return True
 
 
-def run_list(binary, test_list, log_dir, jobs):
+def run_list(binary, test_list, log_dir, jobs, extra=()):
     command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
-               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs)]
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs), *extra]
     result = subprocess.run(command, capture_output=True, text=True)
     killers = []
     passers = []
@@ -99,6 +108,42 @@ def run_mutant(row, options):
     return row["id"], "survived", ""
 
 
+def engine_binary(list_name):
+    bench = list_name[: -len("_tests.txt")]
+    return f"build/{bench}_tb/lhj_{bench}_tb"
+
+
+def run_engine_mutant(row):
+    work = ROOT / "build/mutants" / row["id"]
+    if not prepare(row, work):
+        return row["id"], "line gone", ""
+
+    lists = [name.strip() for name in row["test"].split(",") if name.strip()]
+    for name in lists:
+        if not name.endswith("_tests.txt") or not (ROOT / ENGINE_LISTS / name).is_file():
+            return row["id"], "list missing", name
+
+    # Build each testbench on one core from the copy, then stop at the first list that kills
+    for name in lists:
+        binary_target = engine_binary(name)
+        build = subprocess.run(["make", "-C", str(work), "-f", str(ROOT / "Makefile"), "JOBS=1", binary_target],
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            (work / "build.log").write_text(build.stdout + build.stderr)
+            return row["id"], "does not build", name
+
+        # Leave out the rate entries of the top-level list, whose time limits reach 40 minutes
+        if name == ENGINE_TOP_LIST:
+            extra = ["--skip-rate"]
+        else:
+            extra = ["--timeout", str(ENGINE_TEST_TIMEOUT)]
+        killers, _ = run_list(work / binary_target, ROOT / ENGINE_LISTS / name, work / "logs" / Path(name).stem, 1,
+                              extra)
+        if killers:
+            return row["id"], "killed", killers[0]
+    return row["id"], "survived", ""
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -112,25 +157,56 @@ def main():
     parser.add_argument("--paged-test-list", default="dv/mutants/paged_kill_tests.txt")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     parser.add_argument("--test-jobs", type=int, default=4)
+    parser.add_argument("--block", choices=["all", "partitioner", "engine"], default="all")
+    parser.add_argument("--engine-units", default="all",
+                        help="comma-separated engine units whose rows run, or 'all'")
+    parser.add_argument("--engine-jobs", type=int, default=os.cpu_count() or 1,
+                        help="engine mutants run at once, each on one core")
     options = parser.parse_args()
 
     rows = read_table(ROOT / options.table)
     units = set(filter(None, options.units.split(",")))
     ids = set(filter(None, options.ids.split(",")))
     rows = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if options.block != "all":
+        rows = [row for row in rows if (row["unit"] in ENGINE_UNITS) == (options.block == "engine")]
+
+    # Leave out the engine rows of units that have not joined the run yet
+    joined = set(ENGINE_UNITS) if options.engine_units == "all" else set(filter(None, options.engine_units.split(",")))
+    if joined - set(ENGINE_UNITS):
+        sys.exit(f"mutants: no engine unit named {', '.join(sorted(joined - set(ENGINE_UNITS)))}")
+    waiting = sorted({row["unit"] for row in rows if row["unit"] in ENGINE_UNITS and row["unit"] not in joined})
+    rows = [row for row in rows if row["unit"] not in ENGINE_UNITS or row["unit"] in joined]
+    if waiting:
+        print(f"mutants: leaving out the rows of {', '.join(waiting)}, which have not joined", flush=True)
+
     waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
-    print(f"mutants: running {len(rows)} mutants, {options.jobs} at a time", flush=True)
+    partitioner_rows = [row for row in rows if row["unit"] not in ENGINE_UNITS]
+    engine_rows = [row for row in rows if row["unit"] in ENGINE_UNITS]
 
     results = {}
     killers = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, options) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            mutant, outcome, killer = future.result()
-            results[mutant] = outcome
-            killers[mutant] = killer
-            note = f" by {killer}" if outcome == "killed" else (f" ({killer})" if killer else "")
-            print(f"{mutant}: {outcome}{note}", flush=True)
+
+    def record(future):
+        mutant, outcome, killer = future.result()
+        results[mutant] = outcome
+        killers[mutant] = killer
+        note = f" by {killer}" if outcome == "killed" else (f" ({killer})" if killer else "")
+        print(f"{mutant}: {outcome}{note}", flush=True)
+
+    # Run the partitioner's rows, then the engine's
+    if partitioner_rows:
+        print(f"mutants: running {len(partitioner_rows)} mutants, {options.jobs} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+            futures = [pool.submit(run_mutant, row, options) for row in partitioner_rows]
+            for future in concurrent.futures.as_completed(futures):
+                record(future)
+    if engine_rows:
+        print(f"mutants: running {len(engine_rows)} engine mutants, {options.engine_jobs} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.engine_jobs)) as pool:
+            futures = [pool.submit(run_engine_mutant, row) for row in engine_rows]
+            for future in concurrent.futures.as_completed(futures):
+                record(future)
 
     # Record each outcome beside its row
     report = ROOT / "build/mutants/results.tsv"
