@@ -219,9 +219,16 @@ $(addprefix pnr-reset-,$(BUILDS)): pnr-reset-%:
 	@grep -c 'is unknown' $(PNR_DIR)/$*/reset/withheld.log | sed 's/^/pnr: unknown outputs seen with the reset unknown: /'
 
 # Apply each one-line fault of the mutant table to a copy and run its tests
+# Engine rows run only for the units listed here, which join once their own
+# unit tests pass (bp_table goes with bp_build). MUTANT_FILTER passes a row
+# filter of run.py, such as --ids M03,M10 or --block engine.
+BP_MUTANT_UNITS ?=
+MUTANT_FILTER ?=
+
 mutants:
 	$(PYTHON) dv/mutants/run.py --binary-target $(SIM_BINARY) --fill-binary-target $(FILL_BINARY) \
-	  --paged-binary-target $(SIM_PAGED_BINARY)
+	  --paged-binary-target $(SIM_PAGED_BINARY) --engine-units '$(BP_MUTANT_UNITS)' --engine-jobs $(JOBS) \
+	  $(MUTANT_FILTER)
 
 format:
 	verible-verilog-format --inplace $(sort $(shell find rtl -name '*.sv'))
