@@ -6,6 +6,7 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -56,14 +57,18 @@ def prepare(row, work):
     return True
 
 
-def run_list(binary, test_list, log_dir, jobs, extra=()):
+def is_kill(line):
+    return line.startswith("FAIL ") and "time limit" not in line and "not found" not in line
+
+
+def run_list(binary, test_list, log_dir, jobs):
     command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
-               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs), *extra]
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs)]
     result = subprocess.run(command, capture_output=True, text=True)
     killers = []
     passers = []
     for line in result.stdout.splitlines():
-        if line.startswith("FAIL ") and "time limit" not in line and "not found" not in line:
+        if is_kill(line):
             killers.append(line.split()[1].rstrip(":"))
         elif line.startswith("PASS "):
             passers.append(line.split()[1])
@@ -108,6 +113,22 @@ def run_mutant(row, options):
     return row["id"], "survived", ""
 
 
+def run_until_kill(binary, test_list, log_dir, extra):
+    # Stop the runner and its test at the first kill, because a later test
+    # cannot change the outcome and may hang until its time-out
+    command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", "1", *extra]
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True,
+                          start_new_session=True) as runner:
+        for line in runner.stdout:
+            if is_kill(line):
+                os.killpg(runner.pid, signal.SIGTERM)
+                runner.wait()
+                return line.split()[1]
+        runner.wait()
+    return None
+
+
 def engine_binary(list_name):
     bench = list_name[: -len("_tests.txt")]
     return f"build/{bench}_tb/lhj_{bench}_tb"
@@ -137,10 +158,10 @@ def run_engine_mutant(row):
             extra = ["--skip-rate"]
         else:
             extra = ["--timeout", str(ENGINE_TEST_TIMEOUT)]
-        killers, _ = run_list(work / binary_target, ROOT / ENGINE_LISTS / name, work / "logs" / Path(name).stem, 1,
-                              extra)
-        if killers:
-            return row["id"], "killed", killers[0]
+        killer = run_until_kill(work / binary_target, ROOT / ENGINE_LISTS / name, work / "logs" / Path(name).stem,
+                                extra)
+        if killer:
+            return row["id"], "killed", killer
     return row["id"], "survived", ""
 
 
