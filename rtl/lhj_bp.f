@@ -12,9 +12,14 @@ rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
 rtl/units/lhj_bp_ctrl.sv
 rtl/units/lhj_bp_rd.sv
+rtl/units/lhj_bp_build_pkg.sv
+rtl/units/lhj_bp_build_bank.sv
+rtl/units/lhj_bp_build_links.sv
 rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
 rtl/units/lhj_bp_probe.sv
+rtl/units/lhj_bp_emit_pack.sv
 rtl/units/lhj_bp_emit.sv
+rtl/units/lhj_bp_wr_stream.sv
 rtl/units/lhj_bp_wr.sv
 rtl/top/lhj_bp_top.sv
