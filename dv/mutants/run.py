@@ -22,9 +22,12 @@ ENGINE_UNITS = ["bp_rd", "bp_build", "bp_table", "bp_probe", "bp_emit", "bp_wr",
 ENGINE_LISTS = Path("dv/tests")
 ENGINE_TOP_LIST = "bp_tests.txt"
 
-# Stop a unit test after 120 s. Unit tests take seconds, so one still running
-# has hung past its watchdog, and its time-out, like any other, is no kill.
-ENGINE_TEST_TIMEOUT = 120
+# Stop a unit test after 30 s. Unit tests take a few seconds, so one still
+# running has hung past its watchdog, and its time-out, like any other, is no kill.
+ENGINE_TEST_TIMEOUT = 30
+
+# Process groups of the engine's running test lists
+RUNNERS = set()
 
 
 def read_table(path):
@@ -118,15 +121,31 @@ def run_until_kill(binary, test_list, log_dir, extra):
     # cannot change the outcome and may hang until its time-out
     command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
                "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", "1", *extra]
+    timeouts = 0
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True,
                           start_new_session=True) as runner:
+        RUNNERS.add(runner.pid)
         for line in runner.stdout:
             if is_kill(line):
                 os.killpg(runner.pid, signal.SIGTERM)
                 runner.wait()
-                return line.split()[1]
+                RUNNERS.discard(runner.pid)
+                return line.split()[1], timeouts
+            if line.startswith("FAIL ") and "time limit" in line:
+                timeouts += 1
         runner.wait()
-    return None
+        RUNNERS.discard(runner.pid)
+    return None, timeouts
+
+
+def stop_runners(signum, frame):
+    # Stop the test lists, which run in sessions of their own, before leaving
+    for group in list(RUNNERS):
+        try:
+            os.killpg(group, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
 
 
 def engine_binary(list_name):
@@ -145,6 +164,7 @@ def run_engine_mutant(row):
             return row["id"], "list missing", name
 
     # Build each testbench on one core from the copy, then stop at the first list that kills
+    timeouts = 0
     for name in lists:
         binary_target = engine_binary(name)
         build = subprocess.run(["make", "-C", str(work), "-f", str(ROOT / "Makefile"), "JOBS=1", binary_target],
@@ -158,11 +178,12 @@ def run_engine_mutant(row):
             extra = ["--skip-rate"]
         else:
             extra = ["--timeout", str(ENGINE_TEST_TIMEOUT)]
-        killer = run_until_kill(work / binary_target, ROOT / ENGINE_LISTS / name, work / "logs" / Path(name).stem,
-                                extra)
+        killer, list_timeouts = run_until_kill(work / binary_target, ROOT / ENGINE_LISTS / name,
+                                               work / "logs" / Path(name).stem, extra)
+        timeouts += list_timeouts
         if killer:
             return row["id"], "killed", killer
-    return row["id"], "survived", ""
+    return row["id"], "survived", f"{timeouts} tests timed out" if timeouts else ""
 
 
 def main():
@@ -223,6 +244,8 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 record(future)
     if engine_rows:
+        signal.signal(signal.SIGTERM, stop_runners)
+        signal.signal(signal.SIGINT, stop_runners)
         print(f"mutants: running {len(engine_rows)} engine mutants, {options.engine_jobs} at a time", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.engine_jobs)) as pool:
             futures = [pool.submit(run_engine_mutant, row) for row in engine_rows]
