@@ -6,6 +6,7 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -15,6 +16,18 @@ SKIP_LINKS = {"rtl", "build", ".git"}
 
 # Units whose logic differs between the builds, so their mutants also meet the paged list
 PAGED_UNITS = {"ctrl", "hist", "meta", "flush"}
+
+# Engine rows name lists of dv/tests, each run on the testbench of the same name
+ENGINE_UNITS = ["bp_rd", "bp_build", "bp_table", "bp_probe", "bp_emit", "bp_wr", "bp_ctrl"]
+ENGINE_LISTS = Path("dv/tests")
+ENGINE_TOP_LIST = "bp_tests.txt"
+
+# Stop a unit test after 30 s. Unit tests take a few seconds, so one still
+# running has hung past its watchdog, and its time-out, like any other, is no kill.
+ENGINE_TEST_TIMEOUT = 30
+
+# Process groups of the engine's running test lists
+RUNNERS = set()
 
 
 def read_table(path):
@@ -47,6 +60,10 @@ def prepare(row, work):
     return True
 
 
+def is_kill(line):
+    return line.startswith("FAIL ") and "time limit" not in line and "not found" not in line
+
+
 def run_list(binary, test_list, log_dir, jobs):
     command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
                "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs)]
@@ -54,7 +71,7 @@ def run_list(binary, test_list, log_dir, jobs):
     killers = []
     passers = []
     for line in result.stdout.splitlines():
-        if line.startswith("FAIL ") and "time limit" not in line and "not found" not in line:
+        if is_kill(line):
             killers.append(line.split()[1].rstrip(":"))
         elif line.startswith("PASS "):
             passers.append(line.split()[1])
@@ -99,6 +116,76 @@ def run_mutant(row, options):
     return row["id"], "survived", ""
 
 
+def run_until_kill(binary, test_list, log_dir, extra):
+    # Stop the runner and its test at the first kill, because a later test
+    # cannot change the outcome and may hang until its time-out
+    command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", "1", *extra]
+    timeouts = 0
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True,
+                          start_new_session=True) as runner:
+        RUNNERS.add(runner.pid)
+        for line in runner.stdout:
+            if is_kill(line):
+                os.killpg(runner.pid, signal.SIGTERM)
+                runner.wait()
+                RUNNERS.discard(runner.pid)
+                return line.split()[1], timeouts
+            if line.startswith("FAIL ") and "time limit" in line:
+                timeouts += 1
+        runner.wait()
+        RUNNERS.discard(runner.pid)
+    return None, timeouts
+
+
+def stop_runners(signum, frame):
+    # Stop the test lists, which run in sessions of their own, before leaving
+    for group in list(RUNNERS):
+        try:
+            os.killpg(group, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+def engine_binary(list_name):
+    bench = list_name[: -len("_tests.txt")]
+    return f"build/{bench}_tb/lhj_{bench}_tb"
+
+
+def run_engine_mutant(row):
+    work = ROOT / "build/mutants" / row["id"]
+    if not prepare(row, work):
+        return row["id"], "line gone", ""
+
+    lists = [name.strip() for name in row["test"].split(",") if name.strip()]
+    for name in lists:
+        if not name.endswith("_tests.txt") or not (ROOT / ENGINE_LISTS / name).is_file():
+            return row["id"], "list missing", name
+
+    # Build each testbench on one core from the copy, then stop at the first list that kills
+    timeouts = 0
+    for name in lists:
+        binary_target = engine_binary(name)
+        build = subprocess.run(["make", "-C", str(work), "-f", str(ROOT / "Makefile"), "JOBS=1", binary_target],
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            (work / "build.log").write_text(build.stdout + build.stderr)
+            return row["id"], "does not build", name
+
+        # Leave out the rate entries of the top-level list, whose time limits reach 40 minutes
+        if name == ENGINE_TOP_LIST:
+            extra = ["--skip-rate"]
+        else:
+            extra = ["--timeout", str(ENGINE_TEST_TIMEOUT)]
+        killer, list_timeouts = run_until_kill(work / binary_target, ROOT / ENGINE_LISTS / name,
+                                               work / "logs" / Path(name).stem, extra)
+        timeouts += list_timeouts
+        if killer:
+            return row["id"], "killed", killer
+    return row["id"], "survived", f"{timeouts} tests timed out" if timeouts else ""
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -112,25 +199,58 @@ def main():
     parser.add_argument("--paged-test-list", default="dv/mutants/paged_kill_tests.txt")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     parser.add_argument("--test-jobs", type=int, default=4)
+    parser.add_argument("--block", choices=["all", "partitioner", "engine"], default="all")
+    parser.add_argument("--engine-units", default="all",
+                        help="comma-separated engine units whose rows run, or 'all'")
+    parser.add_argument("--engine-jobs", type=int, default=os.cpu_count() or 1,
+                        help="engine mutants run at once, each on one core")
     options = parser.parse_args()
 
     rows = read_table(ROOT / options.table)
     units = set(filter(None, options.units.split(",")))
     ids = set(filter(None, options.ids.split(",")))
     rows = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if options.block != "all":
+        rows = [row for row in rows if (row["unit"] in ENGINE_UNITS) == (options.block == "engine")]
+
+    # Leave out the engine rows of units that have not joined the run yet
+    joined = set(ENGINE_UNITS) if options.engine_units == "all" else set(filter(None, options.engine_units.split(",")))
+    if joined - set(ENGINE_UNITS):
+        sys.exit(f"mutants: no engine unit named {', '.join(sorted(joined - set(ENGINE_UNITS)))}")
+    waiting = sorted({row["unit"] for row in rows if row["unit"] in ENGINE_UNITS and row["unit"] not in joined})
+    rows = [row for row in rows if row["unit"] not in ENGINE_UNITS or row["unit"] in joined]
+    if waiting:
+        print(f"mutants: leaving out the rows of {', '.join(waiting)}, which have not joined", flush=True)
+
     waived = {row["id"] for row in rows if row.get("waiver", "").strip()}
-    print(f"mutants: running {len(rows)} mutants, {options.jobs} at a time", flush=True)
+    partitioner_rows = [row for row in rows if row["unit"] not in ENGINE_UNITS]
+    engine_rows = [row for row in rows if row["unit"] in ENGINE_UNITS]
 
     results = {}
     killers = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, options) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            mutant, outcome, killer = future.result()
-            results[mutant] = outcome
-            killers[mutant] = killer
-            note = f" by {killer}" if outcome == "killed" else (f" ({killer})" if killer else "")
-            print(f"{mutant}: {outcome}{note}", flush=True)
+
+    def record(future):
+        mutant, outcome, killer = future.result()
+        results[mutant] = outcome
+        killers[mutant] = killer
+        note = f" by {killer}" if outcome == "killed" else (f" ({killer})" if killer else "")
+        print(f"{mutant}: {outcome}{note}", flush=True)
+
+    # Run the partitioner's rows, then the engine's
+    if partitioner_rows:
+        print(f"mutants: running {len(partitioner_rows)} mutants, {options.jobs} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+            futures = [pool.submit(run_mutant, row, options) for row in partitioner_rows]
+            for future in concurrent.futures.as_completed(futures):
+                record(future)
+    if engine_rows:
+        signal.signal(signal.SIGTERM, stop_runners)
+        signal.signal(signal.SIGINT, stop_runners)
+        print(f"mutants: running {len(engine_rows)} engine mutants, {options.engine_jobs} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.engine_jobs)) as pool:
+            futures = [pool.submit(run_engine_mutant, row) for row in engine_rows]
+            for future in concurrent.futures.as_completed(futures):
+                record(future)
 
     # Record each outcome beside its row
     report = ROOT / "build/mutants/results.tsv"
