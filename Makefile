@@ -226,7 +226,7 @@ $(addprefix pnr-reset-,$(BUILDS)): pnr-reset-%:
 # Engine rows run only for the units listed here, which join once their own
 # unit tests pass (bp_table goes with bp_build). MUTANT_FILTER passes a row
 # filter of run.py, such as --ids M03,M10 or --block engine.
-BP_MUTANT_UNITS ?=
+BP_MUTANT_UNITS ?= bp_rd,bp_build,bp_table,bp_probe,bp_emit,bp_wr,bp_ctrl
 MUTANT_FILTER ?=
 
 mutants:
