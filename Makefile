@@ -48,7 +48,7 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test test-bp mutants synth pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test test-bp mutants synth synth-bp pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
@@ -57,7 +57,8 @@ help:
 	@echo "make test-bp      the engine's model, unit and top-level tests alone"
 	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
 	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
-	@echo "make synth        synthesis of both builds for ASAP7 at the slow corner"
+	@echo "make synth        synthesis of both builds and of the engine for ASAP7 at the slow corner"
+	@echo "make synth-bp     synthesis of the engine alone"
 	@echo "make mutants      one-line RTL faults against their tests"
 	@echo "make pnr          layout of both builds at the layout size, with equivalence and netlist tests"
 	@echo "make unit-equivalence  each unit synthesized alone and proved equal to its RTL"
@@ -126,6 +127,17 @@ synth:
 	done; \
 	echo "synth: summary"; \
 	$(PYTHON) syn/summary.py --macros '$(SYNTH_MACROS)' $(addprefix $(SYNTH_ROOT)/,$(SYNTH_BUILDS)) || status=1; \
+	$(MAKE) synth-bp || status=1; \
+	exit $$status
+
+# Synthesis of the engine with its macros
+# The engine has a macro list of its own, so its summary is a table of its own.
+synth-bp:
+	@status=0; \
+	echo "synth: synthesis of $(BP_TOP) into $(SYNTH_ROOT)/bp"; \
+	$(MAKE) synth-netlist-bp || status=1; \
+	echo "synth: engine summary"; \
+	$(PYTHON) syn/summary.py --macros '$(BP_SYNTH_MACROS)' $(SYNTH_ROOT)/bp || status=1; \
 	exit $$status
 
 # Layout

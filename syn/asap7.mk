@@ -13,9 +13,9 @@ SYNTH_CELL_LIBS := \
 
 # Macros, read after the cells because their times are in nanoseconds
 SYNTH_MACROS := fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
-SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 
-SYNTH_LEFS := \
+SYNTH_LEFS = \
 	$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 	$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 	$(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
@@ -39,3 +39,17 @@ SYNTH_DIR = $(SYNTH_ROOT)/$(SYNTH_BUILD)
 # Register groups with less setup slack than this are listed in margins.rpt
 SYNTH_MARGIN_PS := 250
 SYNTH_MODELS := $(wildcard syn/models/*.sv)
+
+# Build-and-probe engine
+# The engine is synthesized whole into its own folder with the partitioner's
+# macros and three more. Only its own rule sees the longer list, so the
+# partitioner builds read the same libraries as before.
+BP_SYNTH_MACROS := $(SYNTH_MACROS) fakeram7_2048x39 fakeram7_256x256 fakeram_256x128
+BP_SYNTH_SDC := syn/lhj_bp_top.sdc
+
+synth-netlist-bp: SYNTH_BUILD := bp
+synth-netlist-bp: TOP = $(BP_TOP)
+synth-netlist-bp: FILELIST = $(BP_FILELIST)
+synth-netlist-bp: SYNTH_MACROS := $(BP_SYNTH_MACROS)
+synth-netlist-bp: SYNTH_SDC := $(BP_SYNTH_SDC)
+synth-netlist-bp: SYNTH_PARAMETERS :=
