@@ -44,8 +44,10 @@ SYNTH_ENV = SYNTH_TOP='$(TOP)' SYNTH_FILELIST='$(FILELIST)' SYNTH_DIR='$(SYNTH_D
   SYNTH_DEFINES='$(SYNTH_DEFINES)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_THREADS='$(JOBS)' \
   SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)' SYNTH_MARGIN_PS='$(SYNTH_MARGIN_PS)'
 
-# One netlist target for each build
-SYNTH_NETLISTS := $(addprefix synth-netlist-,$(SYNTH_BUILDS))
+# One netlist target for each build and one for the engine
+# The engine's top, file list, macros and constraints are set on its target in
+# syn/asap7.mk.
+SYNTH_NETLISTS := $(addprefix synth-netlist-,$(SYNTH_BUILDS)) synth-netlist-bp
 $(foreach build,$(SYNTH_BUILDS),$(eval synth-netlist-$(build): SYNTH_BUILD := $(build)))
 
 .PHONY: $(SYNTH_NETLISTS)
