@@ -405,9 +405,10 @@ order. You read the head record from ``CPL_HEAD_LO``, ``CPL_HEAD_ROUNDS``,
 Reads
 -----
 
-Each phase reads one source in increasing address order of requests: the build
-source in the build phase of every round, then the probe source in round 0 or
-the deferred list of the previous round. Reads are INCR bursts of 32-byte beats
+Each phase reads one source: the build source in the build phase of every
+round, then the probe source in round 0 or the deferred list of the previous
+round. The body reads of a dense source, and of each page of a chain, are
+requested in increasing address order. Reads are INCR bursts of 32-byte beats
 with ARLEN at most 15. Body reads use ARIDs 0 to 14, at most one outstanding
 burst each, and page headers use ARID 15, at most one outstanding. Beats of
 different ARIDs may be interleaved in any order, and beats of one ARID must
@@ -457,10 +458,14 @@ page that holds tuple ``r*C`` and reads that page's header again.
 
 A chain is malformed, and the job ends with ``CHAIN_ERROR``, when a header that
 the engine reads has a tuple count of zero or above the page's capacity, a size
-code above 4, or the last-page flag while fewer tuples than the count have been
-read up to and including that page, or when the chain continues to a next-page
-address that is not 4 KB aligned or to a page that ends above 2^48. The job
-then ends as after a read error.
+code above 4, a page that ends above 2^48, or the last-page flag while fewer
+tuples than the count have been read up to and including that page, or when the
+chain continues to a next-page address that is not 4 KB aligned or at or above
+2^48. In a later round, the header of the page where the build chain resumes is
+also malformed when its count no longer reaches the resume point, which can only
+happen if the page was changed during the job. A malformed
+header is found in the fourth cycle after the cycle that accepts its first beat,
+and the job then ends as after a read error accepted in that cycle.
 
 Writes
 ------
@@ -487,7 +492,7 @@ A read response other than OKAY ends the job with ``READ_ERROR``, a write
 response other than OKAY with ``WRITE_ERROR``, and a malformed page header with
 ``CHAIN_ERROR``. From the cycle after the one that accepts the error response
 no ARVALID or AWVALID of the job is newly asserted (for ``CHAIN_ERROR``, from the
-cycle after the one that accepts the header's last beat). An ARVALID or AWVALID
+cycle after the one in which the malformed header is found). An ARVALID or AWVALID
 already asserted stays asserted until its handshake, and the W beats of every
 accepted AW are sent. Every outstanding R beat and B response is then accepted.
 The completion is posted after the last of them, with the code of the first
@@ -541,8 +546,12 @@ Where requests meet
      - accepted in any order
    * - a read error and a write error in the same cycle
      - ``READ_ERROR`` is reported
-   * - a malformed header and a read error on another ID in the same cycle
+   * - a malformed header found in the cycle in which a read error is accepted
      - ``READ_ERROR`` is reported
+   * - a malformed header found in the cycle in which a write error is accepted
+     - ``CHAIN_ERROR`` is reported
+   * - errors in different cycles
+     - the code of the first is reported, a malformed header counting from the cycle in which it is found
    * - ``ABORT`` in the cycle an error response is accepted
      - the error code is posted
    * - ``ABORT`` while the job runs, one or more cycles before it accepts an error response
@@ -554,6 +563,6 @@ Where requests meet
    * - ``ABORT`` while the job is in its fetch or validation
      - ``ABORTED`` is posted without any memory access, unless the descriptor fails validation, in which case its validation code is posted
    * - ``ABORT`` during the sweep between rounds
-     - ``ABORTED`` is posted once the sweep has ended
+     - ``ABORTED`` is posted, no later than the end of the sweep, and the next job starts only after a whole sweep
    * - ``ENABLE`` cleared in the cycle the engine takes a descriptor, or in the cycle before it
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
