@@ -13,9 +13,8 @@ set_clock_latency 600 [get_clocks clk]
 # The register slices outside the engine share its clock source and a tree of
 # the same depth, so port delays refer to a virtual clock with that latency.
 # The latency is set as source latency, because plain latency on a virtual
-# clock is lost when the clocks become propagated. The engine has no layout
-# yet, so the value is the slow-corner tree of the partitioner, which has the
-# same ports and a similar size.
+# clock is lost when the clocks become propagated. The engine has not been
+# laid out, so the value is the partitioner's slow-corner tree until it is.
 create_clock -name clk_port -period 2500
 set_clock_latency -source 600 [get_clocks clk_port]
 
