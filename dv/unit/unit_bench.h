@@ -5,6 +5,8 @@
 #include <cstdint>
 #include <random>
 #include <stdexcept>
+#include <string>
+#include <utility>
 
 namespace unit_tb {
 
@@ -24,6 +26,30 @@ class Random {
 
  private:
   std::mt19937_64 engine_;
+};
+
+// Cycle budget of one wait
+// A wait that ends only on a sign of progress can spin for ever on a design
+// that keeps moving without finishing, so every wait also has a budget set by
+// its work.
+class Watchdog {
+ public:
+  Watchdog(std::string what, uint64_t start, uint64_t budget)
+      : what_(std::move(what)), start_(start), budget_(budget) {}
+
+  bool expired(uint64_t now) const { return now - start_ > budget_; }
+  uint64_t budget() const { return budget_; }
+  void set_budget(uint64_t budget) { budget_ = budget; }
+
+  std::string message(uint64_t now) const {
+    return "watchdog: " + what_ + " not done within " + std::to_string(budget_) + " cycles (started at cycle " +
+           std::to_string(start_) + ", now cycle " + std::to_string(now) + ")";
+  }
+
+ private:
+  std::string what_;
+  uint64_t start_;
+  uint64_t budget_;
 };
 
 }  // namespace unit_tb
