@@ -38,6 +38,8 @@ constexpr unsigned kRetire = 2;
 
 constexpr uint64_t kAddrMask = (uint64_t(1) << 48) - 1;
 constexpr uint64_t kNoProgressLimit = 20000;
+constexpr uint64_t kWaitSlack = 4;
+constexpr uint64_t kWaitFloor = 2000;
 
 void put_bits(uint32_t* words, unsigned lsb, unsigned width, uint64_t value) {
   for (unsigned bit = 0; bit < width; ++bit) {
@@ -68,6 +70,15 @@ unsigned size_code(unsigned bytes) {
   unsigned code = 0;
   while ((8u << code) < bytes) ++code;
   return code;
+}
+
+// Scale a count of line cycles by the traffic's gaps and backpressure
+// The stall term takes every stall at its longest, twice the mean, to avoid a
+// false failure on an unlucky run of long stalls.
+uint64_t traffic_cycles(const Traffic& traffic, uint64_t line_cycles) {
+  double slowdown = (1.0 + traffic.stall_chance * traffic.stall_max) /
+                    ((1.0 - traffic.token_idle) * (1.0 - traffic.alloc_idle) * (1.0 - traffic.ready_drop));
+  return kWaitFloor + 4 * uint64_t(traffic.stall_max) + uint64_t(double(kWaitSlack * line_cycles) * slowdown);
 }
 
 std::string hex(uint64_t value) {
@@ -110,7 +121,8 @@ void EmitBench::step() {
   if (context_->gotError()) fail("an RTL assertion failed (message above)");
   ++cycle_;
   job_start_ = round_start_ = close_ = false;
-  if (cycle_ - last_progress_ > kNoProgressLimit + traffic_.stall_max) fail("no progress");
+  if (cycle_ - last_progress_ > kNoProgressLimit + traffic_.stall_max)
+    fail("watchdog: nothing moved for " + std::to_string(kNoProgressLimit + traffic_.stall_max) + " cycles");
 }
 
 void EmitBench::idle_cycles(unsigned cycles) {
@@ -302,6 +314,7 @@ void EmitBench::allocate(unsigned port) {
   }
   tokens.back().last = true;
 
+  round_tokens_ += tokens.size();
   unsigned number = free_contexts[random_.below(free_contexts.size())];
   Context& owner = contexts_[number];
   owner.busy = true;
@@ -406,12 +419,20 @@ void EmitBench::run_round(const JobSpec& spec, unsigned round, double stop_fract
   regions_[kDeferred].limit = uint64_t(1) << 40;
   round_start_ = true;
   step();
+  uint64_t round_start = cycle_;
 
   // Feed the round's probe tuples until every context is back
+  // The budget allows two line cycles for each token made so far, as a MATCH
+  // of a 128-byte record takes two lines. It grows only while contexts are
+  // handed out, so a unit that stops taking tokens runs out of it quickly.
   probes_left_ = spec.probes;
+  round_tokens_ = 0;
   unsigned stop_after = unsigned(spec.probes * (1.0 - stop_fraction));
+  unit_tb::Watchdog watchdog("round " + std::to_string(round), round_start, traffic_cycles(traffic_, 0));
   for (;;) {
     step();
+    watchdog.set_budget(traffic_cycles(traffic_, 2 * round_tokens_));
+    if (watchdog.expired(cycle_)) fail(watchdog.message(cycle_));
     if (stop_fraction < 1.0 && probes_left_ <= stop_after) return;
     if (probes_left_ || offered_[0] || offered_[1]) continue;
     bool busy = false;
@@ -419,8 +440,9 @@ void EmitBench::run_round(const JobSpec& spec, unsigned round, double stop_fract
     if (!busy) break;
   }
   idle_cycles(unsigned(random_.below(4)));
-  std::printf("round %u: %llu deferred, %llu results so far, cycle %llu\n", round,
-              (unsigned long long)defer_tokens_, (unsigned long long)match_tokens_, (unsigned long long)cycle_);
+  std::printf("round %u: %llu deferred, %llu results so far, cycle %llu, %llu of %llu cycles used\n", round,
+              (unsigned long long)defer_tokens_, (unsigned long long)match_tokens_, (unsigned long long)cycle_,
+              (unsigned long long)(cycle_ - round_start), (unsigned long long)watchdog.budget());
   std::fflush(stdout);
   close_stream(kDeferred);
   check_deferred();
@@ -431,10 +453,13 @@ void EmitBench::close_stream(unsigned stream) {
   region.close_asked = true;
   close_ = true;
   close_stream_ = stream;
-  uint64_t start = cycle_;
+  // Allow 512 line cycles, far more than the two item queues of four and the
+  // packer can hold after the round
+  unit_tb::Watchdog watchdog(std::string("close of the ") + (stream == kResult ? "result" : "deferred") + " stream",
+                             cycle_, traffic_cycles(traffic_, 512));
   while (region.close_dones == 0) {
     step();
-    if (cycle_ - start > kNoProgressLimit + 4 * traffic_.stall_max) fail("no close_done_o after the close request");
+    if (watchdog.expired(cycle_)) fail(watchdog.message(cycle_));
   }
   idle_cycles(4);
 }
@@ -489,7 +514,7 @@ void EmitBench::check_results() {
 
 void EmitBench::wait_idle(unsigned limit) {
   for (unsigned count = 0; !top_->idle_o; ++count) {
-    if (count >= limit) fail("idle_o not high " + std::to_string(limit) + " cycles after the job");
+    if (count >= limit) fail("watchdog: idle_o not high " + std::to_string(limit) + " cycles after the job");
     step();
   }
 }

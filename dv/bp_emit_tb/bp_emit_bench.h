@@ -160,6 +160,7 @@ class EmitBench {
   std::map<Bytes, uint64_t> expected_deferred_;
   uint64_t match_tokens_ = 0;
   uint64_t defer_tokens_ = 0;
+  uint64_t round_tokens_ = 0;
   std::array<Region, kStreams> regions_;
   bool line_held_ = false;
   std::vector<uint32_t> held_line_;
