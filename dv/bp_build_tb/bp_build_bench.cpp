@@ -49,6 +49,13 @@ void put_bits(Wide& wide, unsigned lsb, unsigned width, uint64_t value) {
   }
 }
 
+// Cycle budget for offering beats, given the beats taken so far
+// 64 cycles a beat leaves a wide margin over the J1 rate of more than three
+// tuples a cycle, so that gaps, short beats and every tuple in one bucket
+// still fit. The budget grows only as beats are taken, so a unit that stops
+// taking them fails within the fixed 10,000 cycles.
+uint64_t feed_budget(size_t taken) { return 64 * uint64_t(taken) + 10000; }
+
 std::string hex(uint64_t value) {
   char text[32];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
@@ -106,11 +113,12 @@ uint64_t BuildBench::sweep() {
   step();
   top_->sweep_start_i = 0;
   uint64_t start = cycle_;
-  for (unsigned count = 0; count < 3 * kHeadRows; ++count) {
+  unit_tb::Watchdog watchdog("sweep", start, 3 * kHeadRows);
+  while (!watchdog.expired(cycle_)) {
     step();
     if (top_->sweep_done_o) return cycle_ - start;
   }
-  throw TestFailure("sweep_done_o did not come within " + std::to_string(3 * kHeadRows) + " cycles");
+  throw TestFailure(watchdog.message(cycle_));
 }
 
 std::vector<BuildBench::Beat> BuildBench::make_beats(const BuildJob& job) {
@@ -192,12 +200,28 @@ void BuildBench::present(const Beat& beat) {
 }
 
 void BuildBench::wait_done(uint64_t limit, const char* what) {
-  for (uint64_t count = 0; count < limit; ++count) {
+  unit_tb::Watchdog watchdog(std::string("done_o after ") + what, cycle_, limit);
+  while (!watchdog.expired(cycle_)) {
     uint64_t before = done_pulses_;
     step();
     if (done_pulses_ != before) return;
   }
-  throw TestFailure(std::string("no done_o within ") + std::to_string(limit) + " cycles of " + what);
+  throw TestFailure(watchdog.message(cycle_));
+}
+
+// Offer beats until the given number are taken
+void BuildBench::feed(const std::vector<Beat>& beats, size_t count, const char* what) {
+  unit_tb::Watchdog watchdog(std::string("beats before ") + what, cycle_, feed_budget(0));
+  size_t index = 0;
+  while (index < count && index < beats.size()) {
+    present(beats[index]);
+    settle();
+    bool taken = top_->beat_ready_o;
+    step();
+    if (taken) ++index;
+    watchdog.set_budget(feed_budget(index));
+    if (watchdog.expired(cycle_)) throw TestFailure(watchdog.message(cycle_) + ", " + std::to_string(index) + " taken");
+  }
 }
 
 BuildStats BuildBench::build(const BuildJob& job) {
@@ -220,7 +244,7 @@ BuildStats BuildBench::build(const BuildJob& job) {
   size_t index = 0;
   bool offered = false;
   stats.first_cycle = cycle_;
-  uint64_t limit = cycle_ + 64 * beats.size() + 10000;
+  unit_tb::Watchdog watchdog("beats of the build", cycle_, feed_budget(0));
   while (index < beats.size()) {
     if (!offered && !random_.chance(job.gap)) {
       present(beats[index]);
@@ -235,11 +259,14 @@ BuildStats BuildBench::build(const BuildJob& job) {
       offered = false;
       top_->beat_valid_i = 0;
     }
-    if (cycle_ > limit) throw TestFailure("beats stopped being taken at beat " + std::to_string(index));
+    watchdog.set_budget(feed_budget(index));
+    if (watchdog.expired(cycle_)) throw TestFailure(watchdog.message(cycle_) + ", " + std::to_string(index) + " taken");
   }
   top_->beat_valid_i = 0;
   top_->beat_last_i = 0;
   if (done_pulses_ != pulses) throw TestFailure("done_o came before the last beat was taken");
+  std::printf("build %s: beats taken in %llu of %llu cycles allowed\n", job.label.c_str(),
+              (unsigned long long)(cycle_ - stats.first_cycle), (unsigned long long)watchdog.budget());
 
   wait_done(20000, "the last beat");
   stats.done_cycle = cycle_;
@@ -259,14 +286,7 @@ void BuildBench::build_and_abort(const BuildJob& job, unsigned beats_before_abor
   step();
   top_->start_i = 0;
   uint64_t pulses = done_pulses_;
-  size_t index = 0;
-  while (index < beats_before_abort && index < beats.size()) {
-    present(beats[index]);
-    settle();
-    bool taken = top_->beat_ready_o;
-    step();
-    if (taken) ++index;
-  }
+  feed(beats, beats_before_abort, "the abort");
   top_->beat_valid_i = 0;
   top_->abort_i = 1;
   step();
@@ -285,14 +305,7 @@ void BuildBench::build_and_reset(const BuildJob& job, unsigned beats_before_rese
   top_->start_i = 1;
   step();
   top_->start_i = 0;
-  size_t index = 0;
-  while (index < beats_before_reset && index < beats.size()) {
-    present(beats[index]);
-    settle();
-    bool taken = top_->beat_ready_o;
-    step();
-    if (taken) ++index;
-  }
+  feed(beats, beats_before_reset, "the reset");
 
   // Reset with the upstream, and check the unit in the first cycle after it
   // The caller's next access, a sweep, falls in that cycle.

@@ -120,6 +120,7 @@ class BuildBench {
   };
   std::vector<Beat> make_beats(const BuildJob& job);
   void present(const Beat& beat);
+  void feed(const std::vector<Beat>& beats, size_t count, const char* what);
 
   std::unique_ptr<Vlhj_bp_build_tb_top> top_;
   Random random_;
