@@ -49,6 +49,8 @@ constexpr unsigned kKindDefer = 1;
 constexpr unsigned kKindRetire = 2;
 
 constexpr uint64_t kHangCycles = 20000;
+constexpr uint64_t kWaitSlack = 2;
+constexpr uint64_t kWaitFloor = 2000;
 
 void set_bits(uint32_t* words, unsigned lsb, unsigned width, uint64_t value) {
   for (unsigned bit = 0; bit < width; ++bit) {
@@ -210,12 +212,15 @@ void ProbeBench::build_expected(const Workload& workload) {
   size_t capacity = kNodeStoreBytes / bytes;
   std::unordered_map<uint64_t, std::vector<uint32_t>> nodes_of_key;
   std::vector<bool> flagged(kBuckets, false);
+  std::vector<uint64_t> chain_length(kBuckets, 0);
   for (size_t index = 0; index < workload.build.size(); ++index) {
     uint64_t key = key_of(workload.build[index], config.key64);
-    if (index < capacity)
+    if (index < capacity) {
       nodes_of_key[key].push_back(uint32_t(index));
-    else
+      ++chain_length[bucket_of(key, config.bucket_bits)];
+    } else {
       flagged[bucket_of(key, config.bucket_bits)] = true;
+    }
   }
 
   expected_.clear();
@@ -223,8 +228,10 @@ void ProbeBench::build_expected(const Workload& workload) {
   observed_count_.clear();
   expected_matches_ = 0;
   expected_defers_ = 0;
+  expected_hops_ = 0;
   for (const Tuple& probe : workload.probe) {
     uint64_t key = key_of(probe, config.key64);
+    expected_hops_ += chain_length[bucket_of(key, config.bucket_bits)];
     Outcome outcome;
     outcome.defer = flagged[bucket_of(key, config.bucket_bits)];
     auto found = nodes_of_key.find(key);
@@ -353,17 +360,37 @@ void ProbeBench::finish_run() {
   std::fflush(stdout);
 }
 
+// Cycle budget of a whole run
+// Counts two cycles for every beat, chain node walked, token and probe tuple,
+// scaled by the token stalls and beat gaps. Every walk is counted as if no
+// other context ran beside it, which is far above what the unit needs.
+uint64_t ProbeBench::run_budget() const {
+  double slowdown = (1.0 + traffic_.token_stall * traffic_.stall_burst_max) / (1.0 - traffic_.beat_idle);
+  uint64_t work = beats_.size() + expected_hops_ + expected_matches_ + expected_defers_ +
+                  stats_.probes * (1 + traffic_.free_delay_max);
+  return kWaitFloor + uint64_t(double(kWaitSlack * work) * slowdown);
+}
+
 RunStats ProbeBench::run(const Workload& workload, const Traffic& traffic) {
   start_run(workload, traffic);
-  while (!done_seen_) step();
+  uint64_t start = cycle_;
+  unit_tb::Watchdog watchdog("probe run", start, run_budget());
+  while (!done_seen_) {
+    step();
+    if (watchdog.expired(cycle_)) fail(watchdog.message(cycle_));
+  }
+  std::printf("run: done after %" PRIu64 " of %" PRIu64 " cycles allowed, %" PRIu64 " tokens of at most %" PRIu64 "\n",
+              cycle_ - start, watchdog.budget(), tokens_seen_, expected_matches_ + expected_defers_ + stats_.probes);
   finish_run();
   return stats_;
 }
 
 void ProbeBench::run_until_tokens(uint64_t tokens) {
+  unit_tb::Watchdog watchdog(std::to_string(tokens) + " tokens", cycle_, run_budget());
   while (tokens_seen_ < tokens) {
     if (done_seen_) fail("the run finished before " + std::to_string(tokens) + " tokens");
     step();
+    if (watchdog.expired(cycle_)) fail(watchdog.message(cycle_));
   }
 }
 
@@ -409,7 +436,7 @@ void ProbeBench::step() {
   if (context_->gotError()) fail("an RTL assertion failed (message above)");
   ++cycle_;
   if (running_ && cycle_ - last_progress_ > kHangCycles)
-    fail("no beat, token or return for " + std::to_string(kHangCycles) + " cycles");
+    fail("watchdog: no beat, token or return for " + std::to_string(kHangCycles) + " cycles");
 }
 
 void ProbeBench::drive() {
@@ -649,6 +676,13 @@ void ProbeBench::take_token(unsigned port, const uint32_t* words) {
   }
   ++session.tokens;
   ++tokens_seen_;
+
+  // Count a token as progress only up to the most the run can make
+  // Every match and DEFER of the model, and one RETIRE for each probe tuple,
+  // bound the tokens, so a unit that repeats tokens trips the hang check.
+  uint64_t most = expected_matches_ + expected_defers_ + stats_.probes;
+  if (tokens_seen_ > most)
+    fail(where + ": token " + std::to_string(tokens_seen_) + " of a run that makes at most " + std::to_string(most));
   last_progress_ = cycle_;
 
   if (kind == kKindMatch) {

@@ -137,6 +137,7 @@ class ProbeBench {
   void start_run(const Workload& workload, const Traffic& traffic);
   void finish_run();
   void run_until_tokens(uint64_t tokens);
+  uint64_t run_budget() const;
   void clear_emit();
 
   void step();
@@ -177,6 +178,7 @@ class ProbeBench {
   std::map<std::string, uint64_t> observed_count_;
   uint64_t expected_matches_ = 0;
   uint64_t expected_defers_ = 0;
+  uint64_t expected_hops_ = 0;
 
   // Beats
   std::vector<Beat> beats_;
