@@ -229,6 +229,7 @@ void ProbeBench::build_expected(const Workload& workload) {
   expected_matches_ = 0;
   expected_defers_ = 0;
   expected_hops_ = 0;
+  expected_sessions_ = 0;
   for (const Tuple& probe : workload.probe) {
     uint64_t key = key_of(probe, config.key64);
     expected_hops_ += chain_length[bucket_of(key, config.bucket_bits)];
@@ -244,6 +245,7 @@ void ProbeBench::build_expected(const Workload& workload) {
     expected_matches_ += outcome.matches.size();
     expected_defers_ += outcome.defer;
     if (!outcome.defer && outcome.matches.empty()) continue;
+    ++expected_sessions_;
     std::string name = tuple_bytes(probe, 8u << config.probe_code);
     expected_[name] = outcome;
     ++expected_count_[name];
@@ -380,7 +382,7 @@ RunStats ProbeBench::run(const Workload& workload, const Traffic& traffic) {
     if (watchdog.expired(cycle_)) fail(watchdog.message(cycle_));
   }
   std::printf("run: done after %" PRIu64 " of %" PRIu64 " cycles allowed, %" PRIu64 " tokens of at most %" PRIu64 "\n",
-              cycle_ - start, watchdog.budget(), tokens_seen_, expected_matches_ + expected_defers_ + stats_.probes);
+              cycle_ - start, watchdog.budget(), tokens_seen_, expected_matches_ + expected_defers_ + expected_sessions_);
   finish_run();
   return stats_;
 }
@@ -677,10 +679,10 @@ void ProbeBench::take_token(unsigned port, const uint32_t* words) {
   ++session.tokens;
   ++tokens_seen_;
 
-  // Count a token as progress only up to the most the run can make
-  // Every match and DEFER of the model, and one RETIRE for each probe tuple,
-  // bound the tokens, so a unit that repeats tokens trips the hang check.
-  uint64_t most = expected_matches_ + expected_defers_ + stats_.probes;
+  // Bound the tokens by the work of the run
+  // Every match and DEFER of the model, and one RETIRE for each probe tuple
+  // that has tokens, bound them, so a unit that repeats tokens fails here.
+  uint64_t most = expected_matches_ + expected_defers_ + expected_sessions_;
   if (tokens_seen_ > most)
     fail(where + ": token " + std::to_string(tokens_seen_) + " of a run that makes at most " + std::to_string(most));
   last_progress_ = cycle_;

@@ -179,6 +179,7 @@ class ProbeBench {
   uint64_t expected_matches_ = 0;
   uint64_t expected_defers_ = 0;
   uint64_t expected_hops_ = 0;
+  uint64_t expected_sessions_ = 0;
 
   // Beats
   std::vector<Beat> beats_;
