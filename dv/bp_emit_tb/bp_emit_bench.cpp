@@ -254,6 +254,12 @@ void EmitBench::sample() {
   }
 }
 
+// Put nonzero noise past a tuple, which emit must drop
+void EmitBench::fill_tail(Bytes& bytes, unsigned size) {
+  if (!spec_->tail_noise) return;
+  for (unsigned index = size; index < bytes.size(); ++index) bytes[index] = uint8_t(random_.range(1, 255));
+}
+
 void EmitBench::allocate(unsigned port) {
   std::vector<unsigned> free_contexts;
   for (unsigned number = port; number < kContexts; number += kPorts) {
@@ -268,12 +274,14 @@ void EmitBench::allocate(unsigned port) {
   unsigned probe_bytes = spec_->probe_bytes;
   Bytes tuple(64, 0);
   for (unsigned index = 0; index < probe_bytes; ++index) tuple[index] = uint8_t(random_.next());
+  fill_tail(tuple, probe_bytes);
 
   std::vector<Token> tokens;
   if (random_.chance(mix.defer_chance)) {
     Token token;
     token.kind = kDefer;
     token.build.assign(64, 0);
+    fill_tail(token.build, 0);
     tokens.push_back(token);
     expected_deferred_[Bytes(tuple.begin(), tuple.begin() + probe_bytes)]++;
     ++defer_tokens_;
@@ -284,6 +292,7 @@ void EmitBench::allocate(unsigned port) {
     token.kind = kMatch;
     token.build.assign(64, 0);
     for (unsigned index = 0; index < build_bytes; ++index) token.build[index] = uint8_t(random_.next());
+    fill_tail(token.build, build_bytes);
     Bytes record(record_bytes_, 0);
     std::copy(token.build.begin(), token.build.begin() + build_bytes, record.begin());
     std::copy(tuple.begin(), tuple.begin() + probe_bytes, record.begin() + build_bytes);
@@ -298,6 +307,7 @@ void EmitBench::allocate(unsigned port) {
     Token token;
     token.kind = kRetire;
     token.build.assign(64, 0);
+    fill_tail(token.build, 0);
     tokens.push_back(token);
   }
   tokens.back().last = true;
@@ -478,6 +488,9 @@ void EmitBench::check_results() {
       if (offset + byte >= region.written.size() || !region.written[offset + byte])
         fail("result " + std::to_string(index) + " not written in full (byte " + std::to_string(byte) + ")");
     Bytes record(region.data.begin() + offset, region.data.begin() + offset + record_bytes_);
+    for (unsigned byte = spec_->build_bytes + spec_->probe_bytes; byte < record_bytes_; ++byte)
+      if (record[byte])
+        fail("result " + std::to_string(index) + " has nonzero padding at byte " + std::to_string(byte));
     auto found = left.find(record);
     if (found == left.end() || found->second == 0)
       fail("result " + std::to_string(index) + " is not an expected record or is repeated");

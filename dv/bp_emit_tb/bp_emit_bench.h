@@ -53,6 +53,7 @@ struct JobSpec {
   unsigned probes = 400;
   Mix mix;
   Traffic traffic;
+  bool tail_noise = false;
   std::string label;
 };
 
@@ -121,6 +122,7 @@ class EmitBench {
   void start_job(const JobSpec& spec);
   void run_round(const JobSpec& spec, unsigned round, double stop_fraction);
   void allocate(unsigned port);
+  void fill_tail(Bytes& bytes, unsigned size);
   void present(unsigned port);
   void close_stream(unsigned stream);
   void check_line();

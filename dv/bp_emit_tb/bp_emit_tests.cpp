@@ -66,6 +66,24 @@ void size_pair(EmitBench& bench, Random& random) {
   bench.run_job(spec);
 }
 
+// Send noise past every build and probe tuple at each pair of sizes
+void tuple_tails(EmitBench& bench, Random& random) {
+  for (unsigned build : kSizes) {
+    for (unsigned probe : kSizes) {
+      JobSpec spec;
+      spec.build_bytes = build;
+      spec.probe_bytes = probe;
+      spec.rounds = 1;
+      spec.probes = 150;
+      spec.mix.defer_chance = 0.4;
+      spec.traffic.ready_drop = random.unit() * 0.5;
+      spec.tail_noise = true;
+      spec.label = "noise past the tuples";
+      bench.run_job(spec);
+    }
+  }
+}
+
 void capacity_zero(EmitBench& bench, Random& random) {
   for (unsigned job = 0; job < 3; ++job) {
     JobSpec spec = counted_job(random, "capacity zero");
@@ -261,6 +279,7 @@ const std::vector<TestCase>& test_cases() {
       {"size_64_16", size_pair<64, 16>},
       {"size_64_32", size_pair<64, 32>},
       {"size_64_64", size_pair<64, 64>},
+      {"tuple_tails", tuple_tails},
       {"capacity_zero", capacity_zero},
       {"capacity_partial_line", capacity_partial_line},
       {"capacity_partial_aligned", capacity_partial_aligned},
