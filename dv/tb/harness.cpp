@@ -5,7 +5,6 @@
 #include <algorithm>
 #include <cstdlib>
 
-#include "Vlhj_top.h"
 #include "lhj_regs.h"
 #include "verilated.h"
 
@@ -18,15 +17,15 @@ Harness::Harness(int argc, char** argv, const std::string& test_name, uint64_t t
   context_->commandArgs(argc, argv);
   for (int i = 1; i < argc; ++i)
     if (argv[i][0] == '+') plusargs_.push_back(argv[i]);
-  top_.reset(new Vlhj_top(context_.get()));
-  top_->clk_i = 0;
-  apply_inputs(HbmDrive{});
+  top_ = make_dut(context_.get());
+  top_->set_clock(false);
+  top_->apply(HbmDrive{}, lite);
 
   // Drive a falling reset edge at time zero so that asynchronous resets act
   // before the first clock edge, as they would at power-on.
-  top_->rst_ni = 1;
+  top_->set_reset_n(true);
   top_->eval();
-  top_->rst_ni = 0;
+  top_->set_reset_n(false);
   top_->eval();
 }
 
@@ -48,101 +47,21 @@ void Harness::set_deadline(uint64_t cycle, const std::string& what) {
   deadline_what_ = what;
 }
 
-void Harness::apply_inputs(const HbmDrive& d) {
-  top_->rst_ni = rst_n_;
-
-  top_->m_axi_arready_i = d.ar_ready;
-  top_->m_axi_rvalid_i = d.r_valid;
-  top_->m_axi_rid_i = d.r_id;
-  top_->m_axi_rresp_i = d.r_resp;
-  top_->m_axi_rlast_i = d.r_last;
-  for (unsigned word = 0; word < 8; ++word) top_->m_axi_rdata_i[word] = d.r_data[word];
-  top_->m_axi_awready_i = d.aw_ready;
-  top_->m_axi_wready_i = d.w_ready;
-  top_->m_axi_bvalid_i = d.b_valid;
-  top_->m_axi_bid_i = d.b_id;
-  top_->m_axi_bresp_i = d.b_resp;
-
-  top_->s_axil_awvalid_i = lite.aw_valid;
-  top_->s_axil_awaddr_i = lite.aw_addr;
-  top_->s_axil_awprot_i = 0;
-  top_->s_axil_wvalid_i = lite.w_valid;
-  top_->s_axil_wdata_i = lite.w_data;
-  top_->s_axil_wstrb_i = lite.w_strb;
-  top_->s_axil_bready_i = lite.b_ready;
-  top_->s_axil_arvalid_i = lite.ar_valid;
-  top_->s_axil_araddr_i = lite.ar_addr;
-  top_->s_axil_arprot_i = 0;
-  top_->s_axil_rready_i = lite.r_ready;
-}
-
-void Harness::read_outputs() {
-  PortSample& s = sample_;
-  s.rst_n = rst_n_;
-
-  s.ar_valid = top_->m_axi_arvalid_o;
-  s.ar_ready = top_->m_axi_arready_i;
-  s.ar_id = top_->m_axi_arid_o;
-  s.ar_addr = top_->m_axi_araddr_o;
-  s.ar_len = top_->m_axi_arlen_o;
-  s.ar_size = top_->m_axi_arsize_o;
-  s.ar_burst = top_->m_axi_arburst_o;
-
-  s.r_valid = top_->m_axi_rvalid_i;
-  s.r_ready = top_->m_axi_rready_o;
-  s.r_last = top_->m_axi_rlast_i;
-  s.r_id = top_->m_axi_rid_i;
-  s.r_resp = top_->m_axi_rresp_i;
-
-  s.aw_valid = top_->m_axi_awvalid_o;
-  s.aw_ready = top_->m_axi_awready_i;
-  s.aw_id = top_->m_axi_awid_o;
-  s.aw_addr = top_->m_axi_awaddr_o;
-  s.aw_len = top_->m_axi_awlen_o;
-  s.aw_size = top_->m_axi_awsize_o;
-  s.aw_burst = top_->m_axi_awburst_o;
-
-  s.w_valid = top_->m_axi_wvalid_o;
-  s.w_ready = top_->m_axi_wready_i;
-  s.w_last = top_->m_axi_wlast_o;
-  s.w_strb = top_->m_axi_wstrb_o;
-  for (unsigned word = 0; word < 8; ++word) s.w_data[word] = top_->m_axi_wdata_o[word];
-
-  s.b_valid = top_->m_axi_bvalid_i;
-  s.b_ready = top_->m_axi_bready_o;
-  s.b_id = top_->m_axi_bid_i;
-  s.b_resp = top_->m_axi_bresp_i;
-
-  s.lite_aw_valid = top_->s_axil_awvalid_i;
-  s.lite_aw_ready = top_->s_axil_awready_o;
-  s.lite_w_valid = top_->s_axil_wvalid_i;
-  s.lite_w_ready = top_->s_axil_wready_o;
-  s.lite_b_valid = top_->s_axil_bvalid_o;
-  s.lite_b_ready = top_->s_axil_bready_i;
-  s.lite_b_resp = top_->s_axil_bresp_o;
-  s.lite_ar_valid = top_->s_axil_arvalid_i;
-  s.lite_ar_ready = top_->s_axil_arready_o;
-  s.lite_r_valid = top_->s_axil_rvalid_o;
-  s.lite_r_ready = top_->s_axil_rready_i;
-  s.lite_r_resp = top_->s_axil_rresp_o;
-  s.lite_r_data = top_->s_axil_rdata_o;
-
-  s.irq = top_->irq_o;
-}
-
 void Harness::step(unsigned cycles) {
   for (unsigned i = 0; i < cycles; ++i) {
     // Settle inputs and sample before the edge
-    apply_inputs(hbm.drive(cycle_));
-    top_->clk_i = 0;
+    top_->set_reset_n(rst_n_);
+    top_->apply(hbm.drive(cycle_), lite);
+    top_->set_clock(false);
     top_->eval();
-    read_outputs();
+    top_->sample(sample_);
+    sample_.rst_n = rst_n_;
     checker.observe(sample_, cycle_);
     if (rst_n_) hbm.observe(sample_, cycle_);
     if (monitor) monitor(sample_, cycle_);
 
     // Rising edge, with simulation time equal to the cycle count
-    top_->clk_i = 1;
+    top_->set_clock(true);
     top_->eval();
     context_->timeInc(1);
     ++cycle_;

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "dut.h"
 #include "hbm_model.h"
 #include "lhj_model.h"
 #include "lhj_stim.h"
@@ -17,7 +18,6 @@
 #include "tb_common.h"
 
 class VerilatedContext;
-class Vlhj_top;
 
 namespace tb {
 
@@ -70,12 +70,10 @@ class Harness {
   [[noreturn]] void fail(const std::string& what) const;
 
  private:
-  void apply_inputs(const HbmDrive& drive);
-  void read_outputs();
 
   std::vector<std::string> plusargs_;
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vlhj_top> top_;
+  std::unique_ptr<Dut> top_;
   PortSample sample_{};
   bool rst_n_ = false;
   uint64_t cycle_ = 0;

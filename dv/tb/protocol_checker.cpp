@@ -140,7 +140,7 @@ void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
     if (std::count(read_ids_.begin(), read_ids_.end(), s.ar_id))
       fail(cycle, format("ARID %u reused while outstanding", s.ar_id));
     if (read_ids_.size() >= 16) fail(cycle, "more than 16 reads outstanding");
-    check_read_request(s, cycle);
+    if (check_read_windows) check_read_request(s, cycle);
     read_ids_.push_back(s.ar_id);
   }
 
@@ -159,12 +159,18 @@ void ProtocolChecker::observe(const PortSample& s, uint64_t cycle) {
   if (s.aw_valid && s.aw_ready) {
     if (s.aw_size != kSizeBeat) fail(cycle, format("AWSIZE %u", s.aw_size));
     if (s.aw_burst != kBurstIncr) fail(cycle, format("AWBURST %u", s.aw_burst));
-    if (s.aw_len > 1) fail(cycle, format("AWLEN %u", s.aw_len));
-    if (s.aw_addr % (s.aw_len ? 64 : 32))
+    const WriteRules& rules = write_rules;
+    if (s.aw_len > rules.max_len) fail(cycle, format("AWLEN %u", s.aw_len));
+    if (s.aw_addr % (rules.align_to_length && s.aw_len ? 64 : 32))
       fail(cycle, format("write %s len %u misaligned", hex(s.aw_addr).c_str(), s.aw_len));
+    if (rules.boundary && s.aw_addr % rules.boundary + (uint64_t(s.aw_len) + 1) * kBeatBytes > rules.boundary)
+      fail(cycle, format("write %s len %u crosses a %u-byte boundary", hex(s.aw_addr).c_str(), s.aw_len,
+                         rules.boundary));
+    if (s.aw_id >= rules.ids) fail(cycle, format("AWID %u out of range", s.aw_id));
     if (std::count(write_ids_.begin(), write_ids_.end(), s.aw_id))
       fail(cycle, format("AWID %u reused while outstanding", s.aw_id));
-    if (write_ids_.size() >= 64) fail(cycle, "more than 64 writes outstanding");
+    if (write_ids_.size() >= rules.max_outstanding)
+      fail(cycle, format("more than %u writes outstanding", rules.max_outstanding));
     write_ids_.push_back(s.aw_id);
     aw_lengths_.push_back(s.aw_len);
   }

@@ -13,6 +13,17 @@
 
 namespace tb {
 
+// Write bursts that a top may issue. The defaults are the partitioner's.
+struct WriteRules {
+  unsigned max_len = 1;
+  // Align a burst to its own length (32 or 64 bytes) rather than to a beat
+  bool align_to_length = true;
+  // Bytes that no burst may cross, or zero
+  unsigned boundary = 0;
+  unsigned max_outstanding = kWriteIds;
+  unsigned ids = kWriteIds;
+};
+
 class ProtocolChecker {
  public:
   // The block leaves reset at the second rising edge after rst_ni rises, and
@@ -24,8 +35,11 @@ class ProtocolChecker {
   void reset();
   void observe(const PortSample& s, uint64_t cycle);
 
-  // Input ranges that reads may touch
+  WriteRules write_rules;
+
+  // Input ranges that reads may touch, checked unless a testbench checks reads itself
   std::vector<AddressRange> read_windows;
+  bool check_read_windows = true;
 
   // Abort watch: no new ARVALID or AWVALID after an error response
   bool watch_abort = false;

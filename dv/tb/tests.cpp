@@ -734,7 +734,7 @@ void test_reset_mid_job(Harness& h) {
   }
 }
 
-const std::vector<TestEntry> registry{
+const RegisterTests registration{
     {"smoke", "identification and a few small jobs", test_smoke},
     {"regs", "register access, strobes, staging words and ignored bits", test_regs},
     {"irq", "event bits and the interrupt", test_irq},
@@ -764,24 +764,6 @@ const std::vector<TestEntry> registry{
     {"reset_mid_job", "reset in the middle of a job", test_reset_mid_job},
 };
 
-std::vector<TestEntry>& added_tests() {
-  static std::vector<TestEntry> list;
-  return list;
-}
-
 }  // namespace
-
-RegisterTests::RegisterTests(std::initializer_list<TestEntry> entries) {
-  added_tests().insert(added_tests().end(), entries.begin(), entries.end());
-}
-
-const std::vector<TestEntry>& tests() {
-  static const std::vector<TestEntry> all = [] {
-    std::vector<TestEntry> list = registry;
-    list.insert(list.end(), added_tests().begin(), added_tests().end());
-    return list;
-  }();
-  return all;
-}
 
 }  // namespace tb
