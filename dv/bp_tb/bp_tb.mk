@@ -1,0 +1,25 @@
+# Engine testbench build
+
+BP_TB_BUILD_DIR ?= build/bp_tb
+BP_TB_MODEL_DIR := dv/bp_model
+
+# The engine's bench shares the harness, fabric model, checker and main of dv/tb
+BP_TB_SHARED := dv/tb/harness.cpp dv/tb/hbm_model.cpp dv/tb/protocol_checker.cpp dv/tb/main.cpp \
+	dv/tb/test_registry.cpp $(TB_MODEL_DIR)/lhj_model.cpp $(TB_MODEL_DIR)/lhj_stim.cpp
+BP_TB_SOURCES := $(wildcard dv/bp_tb/*.cpp) $(wildcard $(BP_TB_MODEL_DIR)/*.cpp) $(BP_TB_SHARED)
+BP_TB_HEADERS := $(wildcard dv/bp_tb/*.h) $(wildcard $(BP_TB_MODEL_DIR)/*.h) $(wildcard dv/tb/*.h) \
+	$(wildcard $(TB_MODEL_DIR)/*.h)
+BP_TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj_bp.f 2>/dev/null) rtl/common/lhj_assert.svh
+BP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/bp_tb -I$(CURDIR)/dv/tb -I$(CURDIR)/$(BP_TB_MODEL_DIR) \
+	-I$(CURDIR)/$(TB_MODEL_DIR) -I$(CURDIR)/sw
+
+BP_TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module lhj_bp_top -f rtl/lhj_bp.f \
+	--assert --x-assign unique --x-initial unique -O3 $(TB_OPT_FLAGS) -CFLAGS "$(BP_TB_CFLAGS)"
+
+$(BP_TB_BUILD_DIR)/lhj_bp_tb: $(BP_TB_SOURCES) $(BP_TB_HEADERS) $(BP_TB_RTL_SOURCES) rtl/lhj_bp.f dv/bp_tb/bp_tb.mk
+	mkdir -p $(BP_TB_BUILD_DIR)/obj
+	$(VERILATOR) $(BP_TB_VERILATOR_FLAGS) --Mdir $(BP_TB_BUILD_DIR)/obj -o lhj_bp_tb $(BP_TB_SOURCES)
+	cp $(BP_TB_BUILD_DIR)/obj/lhj_bp_tb $@
+
+.PHONY: bp_tb
+bp_tb: $(BP_TB_BUILD_DIR)/lhj_bp_tb

@@ -1,0 +1,12 @@
+// Engine top binding
+
+#include "Vlhj_bp_top.h"
+#include "dut.h"
+
+namespace tb {
+
+std::unique_ptr<Dut> make_dut(VerilatedContext* context) {
+  return std::make_unique<DutBinding<Vlhj_bp_top>>(context);
+}
+
+}  // namespace tb
