@@ -1,0 +1,12 @@
+# Simulator build of the engine's testbench
+
+BP_SIM_DIR ?= build/bp_sim
+BP_SIM_BINARY := $(BP_SIM_DIR)/lhj_bp_tb
+
+$(BP_SIM_BINARY): $(BP_TB_SOURCES) $(BP_TB_HEADERS) $(BP_TB_RTL_SOURCES) rtl/lhj_bp.f dv/bp_tb/bp_tb.mk tools/bp_sim.mk
+	@mkdir -p $(BP_SIM_DIR)
+	@echo "sim: building $@"
+	$(SIM_VERILATE) $(BP_TB_VERILATOR_FLAGS) -Mdir $(BP_SIM_DIR) -o lhj_bp_tb $(BP_TB_SOURCES)
+
+.PHONY: bp_sim
+bp_sim: $(BP_SIM_BINARY)
