@@ -24,8 +24,10 @@ include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/meta_tb/meta.mk
+include dv/bp_tb/bp_tb.mk
 include dv/model/model.mk
 include tools/tools.mk
+include tools/bp_sim.mk
 include tools/pnr.mk
 include tools/unit_eq.mk
 include formal/formal.mk
