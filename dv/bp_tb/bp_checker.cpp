@@ -123,6 +123,9 @@ void JobChecker::on_read(const tb::PortSample& s, uint64_t cycle) {
   // Start a phase when the side changes
   const bool build = source == Source::Build;
   if (phases_.empty() || phases_.back().build != build) {
+    if (build && !phases_.empty() && (h_.checker.writes_in_flight() || h_.checker.aw_without_data()))
+      fail(cycle, format("round %zu starts with %u writes of the previous round outstanding", phases_.size() / 2,
+                         h_.checker.writes_in_flight()));
     phases_.emplace_back();
     phases_.back().build = build;
   }
@@ -182,6 +185,28 @@ void JobChecker::on_write_byte(uint64_t addr, uint8_t value, uint64_t cycle) {
   fail(cycle, format("byte %s written outside the output range and the overflow regions", hex(addr).c_str()));
 }
 
+// Each stream is written in increasing address order, and a region's stream
+// starts again when the other region is written
+void JobChecker::on_write_request(const tb::PortSample& s, uint64_t cycle) {
+  ++writes;
+  bursts_.push_back({s.aw_addr, s.aw_len, 0});
+  unsigned stream = 0;
+  uint64_t page = 0;
+  if (s.aw_addr >= job_.out_addr && s.aw_addr - job_.out_addr < job_.out_capacity) {
+    stream = 0;
+  } else {
+    const Source source = classify(s.aw_addr, false, page);
+    if (source != Source::Region0 && source != Source::Region1) return;
+    stream = source == Source::Region1 ? 2 : 1;
+    have_aw_[3 - stream] = false;
+  }
+  if (have_aw_[stream] && s.aw_addr <= last_aw_[stream])
+    fail(cycle, format("write %s requested after %s in the same stream", hex(s.aw_addr).c_str(),
+                       hex(last_aw_[stream]).c_str()));
+  have_aw_[stream] = true;
+  last_aw_[stream] = s.aw_addr;
+}
+
 void JobChecker::drain_writes(uint64_t cycle) {
   while (!bursts_.empty() && !beats_.empty()) {
     Burst& burst = bursts_.front();
@@ -236,10 +261,7 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
     }
   }
 
-  if (s.aw_valid && s.aw_ready) {
-    ++writes;
-    bursts_.push_back({s.aw_addr, s.aw_len, 0});
-  }
+  if (s.aw_valid && s.aw_ready) on_write_request(s, cycle);
   if (s.w_valid && s.w_ready) beats_.push_back({s.w_data, s.w_strb});
   drain_writes(cycle);
 

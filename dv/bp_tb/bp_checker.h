@@ -74,6 +74,7 @@ class JobChecker {
   void on_read(const tb::PortSample& s, uint64_t cycle);
   void on_write_byte(uint64_t addr, uint8_t value, uint64_t cycle);
   void drain_writes(uint64_t cycle);
+  void on_write_request(const tb::PortSample& s, uint64_t cycle);
   void check_reads();
   void check_output(const Completion& completion);
   void check_deferred();
@@ -104,6 +105,9 @@ class JobChecker {
   std::vector<uint8_t> output_, output_written_;
   uint64_t output_tracked_ = 0;
   std::vector<Capture> captures_;
+  // Last AW address of the output stream and of each region's stream
+  uint64_t last_aw_[3] = {0, 0, 0};
+  bool have_aw_[3] = {false, false, false};
 };
 
 }  // namespace bp

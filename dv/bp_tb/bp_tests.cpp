@@ -287,6 +287,33 @@ void test_chain_errors(Harness& h) {
     }
 }
 
+// Zipf keys on both sides, and one hot key shared by every tuple
+void test_skew(Harness& h) {
+  start_engine(h);
+  for (double exponent : {1.0, 1.5}) {
+    Plan plan = make_plan(h, 0, 0, 0, 0, true);
+    KeySpec zipf;
+    zipf.kind = Keys::Zipf;
+    zipf.distinct = 2000;
+    zipf.zipf_s = exponent;
+    zipf.salt = h.rng.below(1024);
+    plan.build.tuples = make_tuples(h.rng, 4000, 0, true, zipf);
+    plan.probe.tuples = make_tuples(h.rng, 800, 0, true, zipf);
+    plan.job.bits = 11;
+    plan.job.hash_mode = true;
+    run_case(h, plan, format("Zipf %.1f keys on both sides", exponent));
+  }
+
+  Plan hot = make_plan(h, 0, 0, 1, 0, false);
+  KeySpec one;
+  one.kind = Keys::Hot;
+  one.hot_index = h.rng.below(1000);
+  hot.build.tuples = make_tuples(h.rng, 2000, 1, false, one);
+  hot.probe.tuples = make_tuples(h.rng, 40, 0, false, one);
+  hot.job.bits = 13;
+  run_case(h, hot, "one key in every tuple of both sides");
+}
+
 // Random jobs on a fabric with random latency, backpressure and gaps on every channel
 void test_random(Harness& h) {
   busy_fabric(h);
@@ -336,6 +363,7 @@ const tb::RegisterTests registration{
     {"output_capacity", "zero, partial, exact and ample output capacity", test_output_capacity},
     {"validation", "every validation code", test_validation},
     {"chain_errors", "malformed chains of each kind", test_chain_errors},
+    {"skew", "Zipf keys and one hot key", test_skew},
     {"random", "random jobs with backpressure and random latency", test_random},
 };
 
