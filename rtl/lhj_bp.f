@@ -15,6 +15,7 @@ rtl/units/lhj_bp_rd.sv
 rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
 rtl/units/lhj_bp_probe.sv
+rtl/units/lhj_bp_emit_pack.sv
 rtl/units/lhj_bp_emit.sv
 rtl/units/lhj_bp_wr.sv
 rtl/top/lhj_bp_top.sv
