@@ -18,6 +18,7 @@ rtl/units/lhj_bp_build_links.sv
 rtl/units/lhj_bp_build.sv
 rtl/units/lhj_bp_table.sv
 rtl/units/lhj_bp_probe.sv
+rtl/units/lhj_bp_emit_pack.sv
 rtl/units/lhj_bp_emit.sv
 rtl/units/lhj_bp_wr.sv
 rtl/top/lhj_bp_top.sv
