@@ -102,7 +102,39 @@ void submit_words(tb::Harness& h, const std::array<uint32_t, 16>& words) {
   h.write_reg(kRegSubmit, 1);
 }
 
-void submit(tb::Harness& h, const lhj_bp::Job& job) { submit_words(h, job.descriptor()); }
+// Descriptor words as the bench encodes them, to cross-check the model's encoder
+static std::array<uint32_t, 16> encode(const lhj_bp::Job& job) {
+  std::array<uint32_t, 16> words{};
+  words[0] = uint32_t(job.build_addr);
+  words[1] = uint32_t(job.build_addr >> 32) & 0xFFFF;
+  words[2] = uint32_t(job.probe_addr);
+  words[3] = uint32_t(job.probe_addr >> 32) & 0xFFFF;
+  words[4] = job.build_count;
+  words[5] = job.probe_count;
+  words[6] = (job.build_code & 7) | (job.probe_code & 7) << 4 | uint32_t(job.key64) << 8 | uint32_t(job.hash_mode) << 9 |
+             uint32_t(job.build_chain) << 10 | uint32_t(job.probe_chain) << 11 | (job.bits & 0xF) << 16 |
+             (job.shift & 0x3F) << 24 | uint32_t(job.irq) << 31;
+  words[7] = uint32_t(job.hash_const);
+  words[8] = uint32_t(job.hash_const >> 32);
+  words[9] = uint32_t(job.out_addr);
+  words[10] = (uint32_t(job.out_addr >> 32) & 0xFFFF) | uint32_t(job.tag) << 16;
+  words[11] = uint32_t(job.out_capacity);
+  words[12] = uint32_t(job.out_capacity >> 32) & 0xFFFF;
+  words[13] = uint32_t(job.ovf_addr);
+  words[14] = (uint32_t(job.ovf_addr >> 32) & 0xFFFF) | (uint32_t(job.ovf_length >> 32) & 0xFFFF) << 16;
+  words[15] = uint32_t(job.ovf_length);
+  return words;
+}
+
+void submit(tb::Harness& h, const lhj_bp::Job& job) {
+  const std::array<uint32_t, 16> words = job.descriptor();
+  const std::array<uint32_t, 16> mine = encode(job);
+  for (unsigned word = 0; word < 16; ++word)
+    if (words[word] != mine[word])
+      h.fail(format("descriptor word %u: the model encodes %s, the bench %s", word, hex(words[word]).c_str(),
+                    hex(mine[word]).c_str()));
+  submit_words(h, words);
+}
 
 unsigned completions_waiting(tb::Harness& h) { return h.read_reg(kRegCplCount) & 0x7F; }
 
