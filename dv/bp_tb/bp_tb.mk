@@ -23,3 +23,14 @@ $(BP_TB_BUILD_DIR)/lhj_bp_tb: $(BP_TB_SOURCES) $(BP_TB_HEADERS) $(BP_TB_RTL_SOUR
 
 .PHONY: bp_tb
 bp_tb: $(BP_TB_BUILD_DIR)/lhj_bp_tb
+
+# Bench with few table numbers
+# With TABLE_NUMBERS at 3 the head table is swept between rounds and jobs every
+# few rounds, so the sweep meets running jobs. dv/tests/bp_sweep_tests.txt runs on it.
+BP_TB_SWEEP_BUILD_DIR ?= build/bp_tb_sweep
+BP_TB_SWEEP_FLAGS := -GTABLE_NUMBERS=3
+
+$(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb: $(BP_TB_SOURCES) $(BP_TB_HEADERS) $(BP_TB_RTL_SOURCES) rtl/lhj_bp.f dv/bp_tb/bp_tb.mk
+	mkdir -p $(BP_TB_SWEEP_BUILD_DIR)/obj
+	$(VERILATOR) $(BP_TB_VERILATOR_FLAGS) $(BP_TB_SWEEP_FLAGS) --Mdir $(BP_TB_SWEEP_BUILD_DIR)/obj -o lhj_bp_tb $(BP_TB_SOURCES)
+	cp $(BP_TB_SWEEP_BUILD_DIR)/obj/lhj_bp_tb $@
