@@ -45,6 +45,7 @@ module lhj_bp_emit
   localparam int unsigned ITEM_DEPTH = 4;
   localparam int unsigned ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
   localparam int unsigned STREAMS = 2;
+  localparam int unsigned COUNT_HALF_W = RESULT_COUNT_W / 2;
   localparam int unsigned RESULT = int'(STREAM_RESULT);
   localparam int unsigned DEFERRED = int'(STREAM_DEFERRED);
 
@@ -72,12 +73,22 @@ module lhj_bp_emit
   logic [TOKEN_PORTS-1:0][ROW_W-1:0] stage_build_q;
 
   // Item queues
+  typedef struct packed {
+    stream_e           stream;
+    logic [LINE_W-1:0] data;
+  } item_low_t;
+
   item_t [TOKEN_PORTS-1:0] item_in;
   logic [TOKEN_PORTS-1:0] item_push;
   logic [TOKEN_PORTS-1:0] item_ready;
   logic [TOKEN_PORTS-1:0] item_valid;
   logic [TOKEN_PORTS-1:0] item_pop;
   item_t [TOKEN_PORTS-1:0] item_head;
+  item_low_t [TOKEN_PORTS-1:0] item_low;
+  logic [TOKEN_PORTS-1:0][LINE_W-1:0] item_high;
+  logic [TOKEN_PORTS-1:0] item_high_ready;
+  logic [TOKEN_PORTS-1:0] item_high_valid;
+  logic [TOKEN_PORTS-1:0][ITEM_COUNT_W-1:0] item_high_count;
   logic [TOKEN_PORTS-1:0][ITEM_COUNT_W-1:0] item_count;
 
   // Selection
@@ -93,11 +104,21 @@ module lhj_bp_emit
   logic [SLOT_W:0] result_used;
   logic [SLOT_W:0] deferred_used;
   logic half_busy;
+  logic [TOKEN_PORTS-1:0] result_first;
+  logic [TOKEN_PORTS-1:0] result_second;
+  logic [TOKEN_PORTS-1:0] result_upper;
+  logic [TOKEN_PORTS-1:0] deferred_first;
+  logic [TOKEN_PORTS-1:0] deferred_second;
   logic [STREAMS-1:0] stream_open;
   logic [STREAMS-1:0] chunk_valid;
   logic [STREAMS-1:0][SLOT_W:0] chunk_lanes;
   logic [STREAMS-1:0][SLOTS-1:0][LANE_W-1:0] chunk_data;
-  logic [RESULT_COUNT_W-1:0] result_count_q;
+  logic [ADDR_W-1:0] remaining_next;
+  logic [COUNT_HALF_W-1:0] result_low_q;
+  logic [COUNT_HALF_W:0] result_low_next;
+  logic result_carry_q;
+  logic [COUNT_HALF_W-1:0] result_high_q;
+  logic [RESULT_COUNT_W-1:0] result_count;
   logic [LEN_W-1:0] deferred_count_q;
 
   // Stream ends
@@ -120,8 +141,9 @@ module lhj_bp_emit
   logic line_valid_q;
   wr_line_t line_q;
 
-  // Inputs left unused
+  // Inputs and queue status left unused
   logic unused_inputs;
+  logic unused_queue_status;
 
   // Keep the lanes of a tuple and clear the rest
   function automatic logic [ROW_W-1:0] tuple_mask(logic [1:0] size);
@@ -150,7 +172,8 @@ module lhj_bp_emit
     end
   end
 
-  assign result_lanes = (record_shift_q >= 3'd3) ? (SLOT_W + 1)'(SLOTS) : (SLOT_W + 1)'(1 << record_shift_q);
+  assign result_lanes = (record_shift_q >= 3'd3) ? (SLOT_W + 1)'(SLOTS)
+      : (SLOT_W + 1)'(1 << record_shift_q);
   assign deferred_lanes = (SLOT_W + 1)'(1 << probe_size_q[1:0]);
   assign record_two_lines = (record_shift_q == 3'd4);
 
@@ -203,7 +226,8 @@ module lhj_bp_emit
             (ITEM_W'(probe_tuple) << (LANE_W << build_size_q[1:0]));
       end
     end
-    assign item_push[port] = stage_valid_q[port] && (stage_kind_q[port] != TOKEN_RETIRE) && !abort_i;
+    assign item_push[port] = stage_valid_q[port] && (stage_kind_q[port] != TOKEN_RETIRE)
+        && !abort_i;
 
     // Return the context after its last token
     // On abort no context is returned, because probe frees its whole pool
@@ -211,21 +235,43 @@ module lhj_bp_emit
     assign context_free_valid_o[port] = stage_valid_q[port] && stage_last_q[port] && !abort_i;
     assign context_free_o[port] = stage_context_q[port];
 
+    // Queue the item in two halves
+    // The whole item would make an array of 4,100 bits, just over the limit
+    // for flip-flop arrays, so the upper half of the record has a queue of its
+    // own that moves in step with the lower one.
     lhj_fifo #(
-        .data_t(item_t),
+        .data_t(item_low_t),
         .DEPTH (ITEM_DEPTH)
-    ) u_items (
+    ) u_items_low (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (abort_i),
         .in_valid_i (item_push[port]),
         .in_ready_o (item_ready[port]),
-        .in_data_i  (item_in[port]),
+        .in_data_i  ({item_in[port].stream, item_in[port].data[LINE_W-1:0]}),
         .out_valid_o(item_valid[port]),
         .out_ready_i(item_pop[port]),
-        .out_data_o (item_head[port]),
+        .out_data_o (item_low[port]),
         .count_o    (item_count[port])
     );
+
+    lhj_fifo #(
+        .data_t(logic [LINE_W-1:0]),
+        .DEPTH (ITEM_DEPTH)
+    ) u_items_high (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (abort_i),
+        .in_valid_i (item_push[port]),
+        .in_ready_o (item_high_ready[port]),
+        .in_data_i  (item_in[port].data[ITEM_W-1:LINE_W]),
+        .out_valid_o(item_high_valid[port]),
+        .out_ready_i(item_pop[port]),
+        .out_data_o (item_high[port]),
+        .count_o    (item_high_count[port])
+    );
+
+    assign item_head[port] = {item_low[port].stream, item_high[port], item_low[port].data};
   end
 
   // Compare the capacity left ahead of the selection
@@ -241,7 +287,11 @@ module lhj_bp_emit
     logic port;
     result_used = '0;
     deferred_used = '0;
-    chunk_data = '0;
+    result_first = '0;
+    result_second = '0;
+    result_upper = '0;
+    deferred_first = '0;
+    deferred_second = '0;
     written = '0;
     taken_results = '0;
     taken_deferred = '0;
@@ -250,18 +300,18 @@ module lhj_bp_emit
     half_busy = |half_q;
     for (int unsigned order = 0; order < TOKEN_PORTS; order++) begin
       port = (order == 0) ? first_q : !first_q;
-      if (item_valid[port] && !abort_i) begin
+      if (item_valid[port]) begin
         if (item_head[port].stream == STREAM_DEFERRED) begin
           if (stream_open[DEFERRED] && fits_line(deferred_used, deferred_lanes)) begin
-            chunk_data[DEFERRED] = chunk_data[DEFERRED]
-                | (LINE_W'(item_head[port].data) << (LANE_W * deferred_used));
+            deferred_first[port] = (deferred_used == '0);
+            deferred_second[port] = (deferred_used != '0);
             deferred_used = deferred_used + deferred_lanes;
             taken_deferred = taken_deferred + 2'd1;
             item_pop[port] = 1'b1;
           end
         end else if (half_q[port]) begin
           if (stream_open[RESULT] && (result_used == '0)) begin
-            chunk_data[RESULT] = item_head[port].data[ITEM_W-1:LINE_W];
+            result_upper[port] = 1'b1;
             result_used = (SLOT_W + 1)'(SLOTS);
             half_d[port] = 1'b0;
             item_pop[port] = 1'b1;
@@ -271,8 +321,8 @@ module lhj_bp_emit
             taken_results  = taken_results + 2'd1;
             item_pop[port] = 1'b1;
           end else if (stream_open[RESULT] && fits_line(result_used, result_lanes)) begin
-            chunk_data[RESULT] = chunk_data[RESULT]
-                | (LINE_W'(item_head[port].data) << (LANE_W * result_used));
+            result_first[port] = (result_used == '0);
+            result_second[port] = (result_used != '0);
             result_used = result_used + result_lanes;
             written = written + 2'd1;
             taken_results = taken_results + 2'd1;
@@ -292,13 +342,52 @@ module lhj_bp_emit
     chunk_lanes[DEFERRED] = deferred_used;
   end
 
+  // Assemble the chunks
+  // Items of one stream have one size, so a second item always lands right
+  // after the first. Its shift is set by the job alone and is formed beside
+  // the selection rather than after it, to keep it off the long path.
+  always_comb begin
+    logic [LINE_W-1:0] lower;
+    chunk_data = '0;
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      lower = item_head[port].data[LINE_W-1:0];
+      chunk_data[RESULT] = chunk_data[RESULT]
+          | ({LINE_W{result_first[port]}} & lower)
+          | ({LINE_W{result_second[port]}} & (lower << (LANE_W * result_lanes)))
+          | ({LINE_W{result_upper[port]}} & item_head[port].data[ITEM_W-1:LINE_W]);
+      chunk_data[DEFERRED] = chunk_data[DEFERRED]
+          | ({LINE_W{deferred_first[port]}} & lower)
+          | ({LINE_W{deferred_second[port]}} & (lower << (LANE_W * deferred_lanes)));
+    end
+  end
+
   // Count results and deferred tuples
+  // The sums are formed from the registers alone and only selected by the
+  // counts of this cycle, which arrive late from the selection. The result
+  // count adds its carry into the upper half a cycle later, because 64 bits
+  // do not add in one cycle. The count is read only after the close, long
+  // after it has settled.
+  always_comb begin
+    unique case (written)
+      2'd1: remaining_next = remaining_q - ADDR_W'(1);
+      2'd2: remaining_next = remaining_q - ADDR_W'(2);
+      default: remaining_next = remaining_q;
+    endcase
+    unique case (taken_results)
+      2'd1: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(1);
+      2'd2: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(2);
+      default: result_low_next = {1'b0, result_low_q};
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q <= 1'b0;
       half_q <= '0;
       remaining_q <= '0;
-      result_count_q <= '0;
+      result_low_q <= '0;
+      result_carry_q <= 1'b0;
+      result_high_q <= '0;
       deferred_count_q <= '0;
     end else begin
       first_q <= !first_q;
@@ -307,10 +396,14 @@ module lhj_bp_emit
         remaining_q <= job_i.out_capacity >> (record_log2_lanes(
             job_i.build_size, job_i.probe_size
         ) + 3'd3);
-        result_count_q <= '0;
+        result_low_q <= '0;
+        result_carry_q <= 1'b0;
+        result_high_q <= '0;
       end else begin
-        remaining_q <= remaining_q - ADDR_W'(written);
-        result_count_q <= result_count_q + RESULT_COUNT_W'(taken_results);
+        remaining_q <= remaining_next;
+        result_low_q <= result_low_next[COUNT_HALF_W-1:0];
+        result_carry_q <= result_low_next[COUNT_HALF_W];
+        result_high_q <= result_high_q + COUNT_HALF_W'(result_carry_q);
       end
       if (round_start_i) begin
         deferred_count_q <= '0;
@@ -320,7 +413,8 @@ module lhj_bp_emit
     end
   end
 
-  assign result_count_o = result_count_q;
+  assign result_count = {result_high_q, result_low_q};
+  assign result_count_o = result_count;
   assign deferred_count_o = deferred_count_q;
 
   // Pack each stream into lines
@@ -397,6 +491,7 @@ module lhj_bp_emit
   assign line_o = line_q;
   assign close_done_o = close_done_q;
   assign unused_inputs = ^{job_i, round_i, build_size_q[2], probe_size_q[2]};
+  assign unused_queue_status = ^{item_ready, item_high_ready, item_high_valid, item_high_count};
 
   // Report idle
   // A partial line waiting for its close is not work in flight, because the
@@ -419,6 +514,13 @@ module lhj_bp_emit
   logic [TOKEN_PORTS-1:0] token_parity_ok;
   logic [TOKEN_PORTS-1:0] return_ok;
   logic [TOKEN_PORTS-1:0] item_room_ok;
+  logic [TOKEN_PORTS-1:0] token_stalled_q;
+  token_t [TOKEN_PORTS-1:0] token_stalled_data_q;
+  logic [TOKEN_PORTS-1:0] token_held_ok;
+  logic result_line;
+  logic inside_results;
+  logic inside_capacity;
+  logic inside_deferred;
 
   // Track contexts taken and not yet returned
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,6 +534,19 @@ module lhj_bp_emit
         if (token_fire[port]) context_live_q[port][token_i[port].context_id] <= 1'b1;
       end
     end
+  end
+
+  // Keep each stalled token
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_stalled_q <= '0;
+    end else begin
+      token_stalled_q <= token_valid_i & ~token_ready_o & {TOKEN_PORTS{!abort_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    token_stalled_data_q <= token_i;
   end
 
   // Track the last line address of each stream
@@ -458,12 +573,20 @@ module lhj_bp_emit
 
   // Find the end of the bytes written so far
   always_comb begin
-    written_records = (result_count_q < RESULT_COUNT_W'(limit_q)) ? result_count_q : RESULT_COUNT_W'(limit_q);
+    written_records = RESULT_COUNT_W'(limit_q);
+    if (result_count < written_records) written_records = result_count;
     result_end = RESULT_COUNT_W'(job_i.out_addr) + (written_records << (record_shift_q + 3'd3));
-    capacity_end = RESULT_COUNT_W'(job_i.out_addr) + (RESULT_COUNT_W'(limit_q) << (record_shift_q + 3'd3));
+    capacity_end = RESULT_COUNT_W'(job_i.out_addr)
+        + (RESULT_COUNT_W'(limit_q) << (record_shift_q + 3'd3));
     deferred_end = RESULT_COUNT_W'(round_i.defer_addr)
         + (RESULT_COUNT_W'(deferred_count_q) << ({1'b0, probe_size_q[1:0]} + 3'd3));
     line_end = RESULT_COUNT_W'(line_o.addr) + RESULT_COUNT_W'($countones(line_o.strb));
+    result_line = (line_o.stream == STREAM_RESULT);
+    inside_results = (RESULT_COUNT_W'(line_o.addr) >= RESULT_COUNT_W'(job_i.out_addr))
+        && (line_end <= result_end);
+    inside_capacity = (line_end <= capacity_end);
+    inside_deferred = (RESULT_COUNT_W'(line_o.addr) >= RESULT_COUNT_W'(round_i.defer_addr))
+        && (line_end <= deferred_end);
     if (line_o.stream == STREAM_RESULT) begin
       granule = (record_shift_q >= 3'd3) ? 7'(LINE_BYTES) : 7'(8 << record_shift_q);
     end else begin
@@ -476,19 +599,18 @@ module lhj_bp_emit
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       token_parity_ok[port] = !token_valid_i[port] || (token_i[port].context_id[0] == 1'(port));
       return_ok[port] = !context_free_valid_o[port] || context_live_q[port][context_free_o[port]];
-      item_room_ok[port] = !item_push[port] || item_ready[port];
+      item_room_ok[port] = !item_push[port] || (item_ready[port] && item_high_ready[port]);
+      token_held_ok[port] = !token_stalled_q[port] || abort_i
+          || (token_valid_i[port] && (token_i[port] == token_stalled_data_q[port]));
     end
   end
 
   `LHJ_ASSERT(TokenOnOwnPort_A, &token_parity_ok)
   `LHJ_ASSERT(ReturnOnce_A, &return_ok)
   `LHJ_ASSERT(ItemHasRoom_A, &item_room_ok)
-  `LHJ_ASSERT(TokenHeld0_A,
-              token_valid_i[0] && !token_ready_o[0] && !abort_i |=> (token_valid_i[0] && $stable
-              (token_i[0])) || abort_i)
-  `LHJ_ASSERT(TokenHeld1_A,
-              token_valid_i[1] && !token_ready_o[1] && !abort_i |=> (token_valid_i[1] && $stable
-              (token_i[1])) || abort_i)
+  `LHJ_ASSERT(ItemHalvesInStep_A,
+              (item_high_count == item_count) && (item_high_valid == item_valid))
+  `LHJ_ASSERT(TokenHeld_A, &token_held_ok)
   `LHJ_ASSERT_KNOWN(TokenValidKnown_A, 1'b1, token_valid_i)
   `LHJ_ASSERT(NoReturnInAbort_A, abort_i |-> (context_free_valid_o == '0))
   `LHJ_ASSERT_HANDSHAKE(LineHandshake_A, line_valid_o, line_ready_i, line_o)
@@ -500,15 +622,9 @@ module lhj_bp_emit
   `LHJ_ASSERT(LineNotEmpty_A, line_valid_o && !line_o.close |-> (line_o.strb != '0))
   `LHJ_ASSERT(StrobePrefix_A, line_valid_o |-> ((line_o.strb & (line_o.strb + 1'b1)) == '0))
   `LHJ_ASSERT(StrobeWholeItems_A, line_valid_o |-> (($countones(line_o.strb) % granule) == 0))
-  `LHJ_ASSERT(
-      StrobeInsideResults_A,
-      line_fire && !abort_i && (line_o.stream == STREAM_RESULT) |-> (RESULT_COUNT_W'(line_o.addr) >= RESULT_COUNT_W'(job_i.out_addr)) && (line_end <= result_end))
-  `LHJ_ASSERT(
-      NoRecordPastCapacity_A,
-      line_fire && !abort_i && (line_o.stream == STREAM_RESULT) |-> line_end <= capacity_end)
-  `LHJ_ASSERT(
-      StrobeInsideDeferred_A,
-      line_fire && !abort_i && (line_o.stream == STREAM_DEFERRED) |-> (RESULT_COUNT_W'(line_o.addr) >= RESULT_COUNT_W'(round_i.defer_addr)) && (line_end <= deferred_end))
+  `LHJ_ASSERT(StrobeInsideResults_A, line_fire && !abort_i && result_line |-> inside_results)
+  `LHJ_ASSERT(NoRecordPastCapacity_A, line_fire && !abort_i && result_line |-> inside_capacity)
+  `LHJ_ASSERT(StrobeInsideDeferred_A, line_fire && !abort_i && !result_line |-> inside_deferred)
   `LHJ_ASSERT(CloseWhenIdleStream_A, close_i |-> !close_pending_q[close_stream_i])
   `LHJ_ASSERT(HalfOnOnePort_A, !(&half_q))
   `LHJ_ASSERT_KNOWN(CloseKnown_A, 1'b1, close_i)
