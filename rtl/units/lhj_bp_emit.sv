@@ -628,6 +628,20 @@ module lhj_bp_emit
   `LHJ_ASSERT(CloseWhenIdleStream_A, close_i |-> !close_pending_q[close_stream_i])
   `LHJ_ASSERT(HalfOnOnePort_A, !(&half_q))
   `LHJ_ASSERT_KNOWN(CloseKnown_A, 1'b1, close_i)
+
+  // Cover points
+  `LHJ_COVER(BothPortsTake_C, &token_fire)
+  `LHJ_COVER(TokenStalled_C, (token_valid_i != '0) && (token_ready_o == '0) && !abort_i)
+  `LHJ_COVER(TwoResultsInChunk_C, (result_first != '0) && (result_second != '0))
+  `LHJ_COVER(TwoDeferredInChunk_C, (deferred_first != '0) && (deferred_second != '0))
+  `LHJ_COVER(SecondHalfSent_C, result_upper != '0)
+  `LHJ_COVER(ResultDropped_C, taken_results > written)
+  `LHJ_COVER(ResultWrittenAndDropped_C, (written == 2'd1) && (taken_results == 2'd2))
+  `LHJ_COVER(BothStreamsWaiting_C, &pack_valid)
+  `LHJ_COVER(EmptyCloseLine_C, line_fire && line_o.close && (line_o.strb == '0))
+  `LHJ_COVER(PartialCloseLine_C, line_fire && line_o.close && (line_o.strb != '0))
+  `LHJ_COVER(LineHeldInAbort_C, abort_i && line_valid_o && !line_ready_i)
+  `LHJ_COVER(LastTokenInAbort_C, abort_i && (stage_valid_q & stage_last_q) != '0)
 `endif
 
 endmodule
