@@ -176,7 +176,7 @@ void EmitBench::drive() {
     stall_left_ = unsigned(random_.range(1, traffic_.stall_max));
     line_ready_ = false;
   } else {
-    line_ready_ = abort_ || !random_.chance(traffic_.ready_drop);
+    line_ready_ = !random_.chance(abort_ ? 0.5 : traffic_.ready_drop);
   }
   top_->line_ready_i = line_ready_;
 }
