@@ -60,7 +60,7 @@ void place(tb::Harness& h, Plan& plan) {
   const unsigned build_size = job.build_bytes(), probe_size = job.probe_bytes();
   Arena arena(h.rng, 0x0000'1000'0000'0000ull + h.rng.below(1u << 20) * 4096);
 
-  // Sources
+  // Store the sources
   if (!plan.build.chain && !plan.build.offset) plan.build.offset = h.rng.below(4096);
   if (!plan.probe.chain && !plan.probe.offset) plan.probe.offset = h.rng.below(4096);
   place_side(h.memory, h.rng, arena, plan.build, build_size);
@@ -72,7 +72,7 @@ void place(tb::Harness& h, Plan& plan) {
   job.build_chain = plan.build.chain;
   job.probe_chain = plan.probe.chain;
 
-  // Output range
+  // Size the output range
   const uint64_t record = job.record_bytes();
   const uint64_t count = join_count(plan.build.tuples, plan.probe.tuples, job.key64);
   switch (plan.output) {
@@ -84,7 +84,7 @@ void place(tb::Harness& h, Plan& plan) {
   job.out_addr = arena.take(job.out_capacity + plan.guard_bytes + 4096) + 64 * h.rng.below(32);
   add_guard(h, plan, job.out_addr + job.out_capacity);
 
-  // Overflow area, given to every job so that a stray deferred write is caught
+  // Give every job an overflow area, so that a stray deferred write is caught
   if (plan.overflow) {
     job.ovf_length = 2 * job.region_bytes();
     job.ovf_addr = arena.take(job.ovf_length + plan.guard_bytes + 4096) + 64 * h.rng.below(32);
@@ -205,7 +205,7 @@ RunResult run_plan(tb::Harness& h, Plan& plan) {
   const lhj_bp::Job& job = plan.job;
   RunResult result;
 
-  // Expected outcome, computed before the job writes memory
+  // Run the model before the job writes memory
   result.expected = lhj_bp::run(job, [&](uint64_t addr) { return h.memory.read(addr); });
   progress(format("job %u: model %s", job.tag, lhj_bp::summary(result.expected).c_str()));
   const uint64_t independent = join_count(plan.build.tuples, plan.probe.tuples, job.key64);
@@ -232,7 +232,7 @@ RunResult run_plan(tb::Harness& h, Plan& plan) {
   const Completion& c = result.completion;
   progress(format("[%llu] job %u: completion %s", (unsigned long long)h.cycle(), job.tag, describe(c).c_str()));
 
-  // Completion record against the model
+  // Compare the completion with the model
   const uint8_t status = plan.forced_status >= 0 ? uint8_t(plan.forced_status) : result.expected.status;
   const bool error_end = plan.forced_status >= 0;
   if (c.tag != job.tag || c.status != status || c.count != (error_end ? 0 : result.expected.count) ||
@@ -244,7 +244,7 @@ RunResult run_plan(tb::Harness& h, Plan& plan) {
   checker.finish(c);
   h.write_reg(kRegEvents, 0x7);
 
-  // Phase windows
+  // Measure the phase windows
   if (checker.saw_build_read && checker.saw_probe_read) {
     result.build_cycles = checker.first_probe_read - checker.first_build_read;
     const uint64_t end = checker.saw_b ? checker.last_b : checker.last_r;

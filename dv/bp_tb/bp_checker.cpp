@@ -147,7 +147,7 @@ void JobChecker::on_read(const tb::PortSample& s, uint64_t cycle) {
 }
 
 void JobChecker::on_write_byte(uint64_t addr, uint8_t value, uint64_t cycle) {
-  // Output range
+  // Record an output byte
   if (addr >= job_.out_addr && addr - job_.out_addr < job_.out_capacity) {
     const uint64_t offset = addr - job_.out_addr;
     if (offset >= output_tracked_) {
@@ -161,7 +161,7 @@ void JobChecker::on_write_byte(uint64_t addr, uint8_t value, uint64_t cycle) {
     return;
   }
 
-  // Deferred regions, grouped by round as the region written changes
+  // Record a deferred byte, starting a round when the region changes
   uint64_t page = 0;
   const Source source = classify(addr & ~(kBeat - 1), false, page);
   if (source == Source::Region0 || source == Source::Region1) {
@@ -226,7 +226,7 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
   if (!s.rst_n) return;
   const tb::PortSample& p = previous_;
 
-  // Requests after the cut
+  // Catch requests after the cut
   if (cut_ && cycle > cut_cycle_) {
     const bool new_ar = s.ar_valid && !(have_previous_ && p.ar_valid && !p.ar_ready);
     const bool new_aw = s.aw_valid && !(have_previous_ && p.aw_valid && !p.aw_ready);
@@ -275,7 +275,7 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
     }
   }
 
-  // Nothing may be outstanding once the completion is posted
+  // Check that nothing is outstanding once the completion is posted
   if (s.irq && !irq_previous_ && !irq_cycle) {
     irq_cycle = cycle;
     if (h_.checker.reads_in_flight() || h_.checker.writes_in_flight() || h_.checker.aw_without_data())
@@ -307,7 +307,7 @@ void JobChecker::expect_side(Phase& phase, const Side& side, unsigned size, uint
 }
 
 void JobChecker::check_reads() {
-  // Expected phases: the build side from r*C, then S or the previous deferred list
+  // Expect the build side from r*C in each round, then S or the previous deferred list
   std::vector<Phase> want;
   const uint64_t capacity = job_.node_capacity();
   for (uint32_t round = 0; round < expected_.rounds; ++round) {
@@ -348,13 +348,13 @@ void JobChecker::check_reads() {
 }
 
 void JobChecker::check_output(const Completion& c) {
-  // Every byte of the records below the limit is written, and nothing else
+  // Check that every byte of the records below the limit is written
   for (uint64_t offset = 0; offset < output_tracked_; ++offset)
     if (!output_written_[offset])
       fail(h_.cycle(), format("output byte %s of record %llu never written", hex(job_.out_addr + offset).c_str(),
                               (unsigned long long)(offset / record_size_)));
 
-  // Every record pairs equal keys of a build and a probe tuple of the job
+  // Check that every record pairs equal keys of a build and a probe tuple
   std::vector<Bytes> build_set = build_.tuples, probe_set = probe_.tuples;
   std::sort(build_set.begin(), build_set.end());
   std::sort(probe_set.begin(), probe_set.end());
@@ -374,7 +374,7 @@ void JobChecker::check_output(const Completion& c) {
       if (record[b]) fail(h_.cycle(), format("record %llu padding byte %u is %u", (unsigned long long)i, b, record[b]));
   }
 
-  // The written records against the model's
+  // Compare the written records with the model's
   std::sort(records.begin(), records.end());
   const bool full = c.count > record_limit_;
   if (!full && records != expected_.records)
@@ -413,13 +413,13 @@ void JobChecker::finish(const Completion& c) {
   if (!bursts_.empty() || !beats_.empty())
     fail(h_.cycle(), format("%zu bursts and %zu W beats unmatched at the completion", bursts_.size(), beats_.size()));
 
-  // Guard bytes
+  // Check the guard bytes
   for (const GuardBand& guard : guards)
     for (size_t i = 0; i < guard.pattern.size(); ++i)
       if (h_.memory.read(guard.addr + i) != guard.pattern[i])
         fail(h_.cycle(), format("guard byte %s changed", hex(guard.addr + i).c_str()));
 
-  // Validation failures touch no memory
+  // Check that a validation failure touched no memory
   if (c.status >= lhj_bp::kStatusBadBits && c.status <= lhj_bp::kStatusBadOverflow && (reads || writes))
     fail(h_.cycle(), format("status 0x%02x after %llu reads and %llu writes", c.status, (unsigned long long)reads,
                             (unsigned long long)writes));

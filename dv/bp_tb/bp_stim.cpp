@@ -107,7 +107,7 @@ uint64_t Arena::take(uint64_t bytes, uint64_t align) {
 void place_side(lhj::SparseMemory& memory, lhj::Rng& rng, Arena& arena, Side& side, unsigned tuple_bytes) {
   const uint32_t count = uint32_t(side.tuples.size());
 
-  // Dense array at any byte offset
+  // Store a dense array at any byte offset
   if (!side.chain) {
     const uint64_t base = arena.take(uint64_t(count) * tuple_bytes + 4096);
     side.addr = base + side.offset;

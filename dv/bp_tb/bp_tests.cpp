@@ -108,7 +108,7 @@ void test_sources(Harness& h) {
                                plan.probe.chain ? "chained" : "dense", 4u << code));
     }
 
-  // Partly filled pages of every size
+  // Run partly filled pages of every size
   for (unsigned code = 0; code <= 4; ++code) {
     Plan plan = duplicate_plan(h, 1500, 1500, 0, 1, true, 500);
     plan.build.chain = plan.probe.chain = true;
@@ -254,7 +254,7 @@ void test_validation(Harness& h) {
       h.fail(format("%s completed with 0x%02x, expected 0x%02x", c.name, result.completion.status, c.status));
   }
 
-  // Ranges that end exactly at 2^48 and empty ranges are legal
+  // Accept a range that ends exactly at 2^48
   Plan edge = make_plan(h, 40, 40, 0, 0, true);
   place(h, edge);
   edge.job.ovf_addr = kAddressLimit - 4096;

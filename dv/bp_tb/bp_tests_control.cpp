@@ -37,7 +37,7 @@ std::array<uint32_t, 16> bad_bits_words(uint16_t tag, bool irq) {
 void test_regs(Harness& h) {
   apply_rules(h);
 
-  // Access in the first cycle after the reset, during the sweep
+  // Write in the first cycle after the reset, during the sweep
   h.write_reg(kRegDesc0 + 4 * 9, 0x1234'5640, 0xF, true);
   const uint32_t status = h.read_reg(kRegStatus);
   if (!(status & kStatusSweeping) || (status & kStatusBusy))
@@ -48,7 +48,7 @@ void test_regs(Harness& h) {
   progress(format("sweep after reset seen for %llu cycles", (unsigned long long)(h.cycle() - start)));
   expect(h, kRegDesc0 + 4 * 9, ~0u, 0x1234'5640, "DESC9 written in the first cycle");
 
-  // Identification
+  // Read the identification
   expect(h, kRegId, ~0u, kIdValue, "ID");
   expect(h, kRegVersion, ~0u, kVersionValue, "VERSION");
   const uint32_t info = h.read_reg(kRegBuildInfo);
@@ -57,7 +57,7 @@ void test_regs(Harness& h) {
   h.write_reg(kRegId, 0);
   expect(h, kRegId, ~0u, kIdValue, "ID after a write");
 
-  // Read-write fields and ignored bits
+  // Check reset values and ignored bits
   expect(h, kRegControl, ~0u, 0, "CONTROL after reset");
   expect(h, kRegIrqEnable, ~0u, 0, "IRQ_ENABLE after reset");
   expect(h, kRegEvents, ~0u, 0, "EVENTS after reset");
@@ -71,7 +71,7 @@ void test_regs(Harness& h) {
     expect(h, offset, ~0u, 0, "an unassigned offset");
   }
 
-  // Staging words with strobes
+  // Write staging words with strobes
   std::array<uint32_t, 16> words{};
   for (unsigned word = 0; word < 16; ++word) {
     words[word] = uint32_t(h.rng.next());
@@ -82,12 +82,12 @@ void test_regs(Harness& h) {
   h.write_reg(kRegDesc0 + 12, ~0u, 0x5);
   expect(h, kRegDesc0 + 12, ~0u, 0x00FF00FF, "DESC3 after a write with strobes 0101");
 
-  // Head record registers read zero on an empty queue, and a pop there does nothing
+  // Pop an empty queue and read its zero head record
   h.write_reg(kRegCplPop, 1);
   for (uint32_t offset : {kRegCplHeadLo, kRegCplHeadRounds, kRegCplCountLo, kRegCplCountHi, kRegCplCount})
     expect(h, offset, ~0u, 0, "a head record register on an empty queue");
 
-  // CONTROL keeps ENABLE and reads ABORT as zero
+  // Read ABORT back as zero
   h.write_reg(kRegControl, kControlEnable | kControlAbort);
   expect(h, kRegControl, ~0u, kControlEnable, "CONTROL after ENABLE and ABORT");
   h.write_reg(kRegControl, 0);
@@ -137,7 +137,7 @@ void test_events_irq(Harness& h) {
   h.write_reg(kRegEvents, 0x7);
   expect_irq(h, false, "after clearing every event");
 
-  // A job without the interrupt flag sets only the error bit
+  // Run a job without the interrupt flag
   h.write_reg(kRegIrqEnable, kEventCompletion);
   submit_words(h, bad_bits_words(0x42, false));
   const Completion c = wait_completion(h, 5000, "an invalid job");
@@ -172,14 +172,14 @@ void reset_in_phase(Harness& h, bool in_probe) {
   progress(format("[%llu] reset in the %s phase", (unsigned long long)h.cycle(), in_probe ? "probe" : "build"));
   h.reset(2 + unsigned(h.rng.below(6)));
 
-  // Registers right after the reset
+  // Check the registers right after the reset
   h.write_reg(kRegIrqEnable, kEventCompletion, 0xF, true);
   expect(h, kRegStatus, kStatusBusy, 0, "STATUS busy after reset");
   expect(h, kRegRingCount, ~0u, 0, "RING_COUNT after reset");
   expect(h, kRegCplCount, ~0u, 0, "CPL_COUNT after reset");
   expect(h, kRegControl, ~0u, 0, "CONTROL after reset");
 
-  // Same buckets, new keys, and probes that carry the first job's build keys
+  // Join new keys in the same buckets, with probes that carry the old build keys
   start_engine(h);
   Plan fresh = make_plan(h, 4000, 6000, 0, 0, true);
   fresh.job.bits = 12;
