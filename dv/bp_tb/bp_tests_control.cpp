@@ -207,7 +207,14 @@ void test_random_init(Harness& h) {
 // Read and write errors and an abort, each followed by a clean job
 void test_errors(Harness& h) {
   start_engine(h);
-  for (unsigned kind = 0; kind < 3; ++kind) {
+
+  // Write ABORT with no job running, which must not touch the next job
+  h.write_reg(kRegControl, kControlEnable | kControlAbort);
+  Plan first = make_plan(h, 500, 500, 0, 0, true);
+  place(h, first);
+  run_plan(h, first);
+
+  for (unsigned kind = 0; kind < 4; ++kind) {
     Plan plan = make_plan(h, 3000, 4000, 0, 0, true);
     plan.build.chain = h.rng.below(2);
     tb::HbmConfig& config = h.hbm.config;
@@ -217,6 +224,15 @@ void test_errors(Harness& h) {
     } else if (kind == 1) {
       config.errors = {{true, tb::kRespSlverr, {}, long(h.rng.below(8))}};
       plan.forced_status = lhj_bp::kStatusWriteError;
+    } else if (kind == 2) {
+      plan.forced_status = lhj_bp::kStatusAborted;
+      plan.after_submit = [](Harness& harness, JobChecker& checker) {
+        const uint64_t limit = harness.cycle() + 100000;
+        while (!checker.saw_build_read)
+          if (harness.cycle() > limit) harness.fail("build phase never started"); else harness.step();
+        harness.step(unsigned(20 + harness.rng.below(300)));
+        checker.abort_at(tb::timed_write(harness, kRegControl, kControlEnable | kControlAbort));
+      };
     } else {
       plan.forced_status = lhj_bp::kStatusAborted;
       plan.after_submit = [](Harness& harness, JobChecker& checker) {
@@ -227,7 +243,7 @@ void test_errors(Harness& h) {
         checker.abort_at(tb::timed_write(harness, kRegControl, kControlEnable | kControlAbort));
       };
     }
-    const char* names[] = {"read error", "write error", "abort in the probe phase"};
+    const char* names[] = {"read error", "write error", "abort in the build phase", "abort in the probe phase"};
     progress(format("[%llu] case: %s", (unsigned long long)h.cycle(), names[kind]));
     place(h, plan);
     run_plan(h, plan);
@@ -246,7 +262,7 @@ const tb::RegisterTests registration{
     {"reset_build", "reset in the build phase, then a job over the stale buckets", test_reset_build},
     {"reset_probe", "reset in the probe phase, then a job over the stale buckets", test_reset_probe},
     {"random_init", "first job from the initial state", test_random_init},
-    {"errors", "read error, write error and abort, each followed by a clean job", test_errors},
+    {"errors", "read error, write error and aborts, each followed by a clean job", test_errors},
 };
 
 }  // namespace
