@@ -172,6 +172,7 @@ void apply_rules(tb::Harness& h) {
 
 void start_engine(tb::Harness& h) {
   apply_rules(h);
+  if (h.plusarg("busy", 0)) busy_fabric(h);
   h.write_reg(kRegControl, kControlEnable);
   h.write_reg(kRegIrqEnable, kEventCompletion);
   const uint64_t limit = h.cycle() + kSweepLimit;
