@@ -314,6 +314,53 @@ void test_skew(Harness& h) {
   run_case(h, hot, "one key in every tuple of both sides");
 }
 
+// Jobs submitted together, so that each starts as the previous one completes.
+// The job checker follows one job at a time, so these are checked from memory.
+void test_back_to_back(Harness& h) {
+  start_engine(h);
+  const unsigned jobs = 10;
+  std::vector<Plan> plans;
+  std::vector<lhj_bp::Outcome> outcomes;
+  for (unsigned i = 0; i < jobs; ++i) {
+    plans.push_back(duplicate_plan(h, 200 + uint32_t(h.rng.below(3000)), 200 + uint32_t(h.rng.below(2000)),
+                                   unsigned(h.rng.below(4)), unsigned(h.rng.below(4)), h.rng.below(2), 400));
+    Plan& plan = plans.back();
+    plan.job.tag = uint16_t(0x7700 + i);
+    plan.job.bits = 4 + unsigned(h.rng.below(12));
+    plan.job.hash_mode = h.rng.below(2);
+    plan.build.chain = h.rng.below(2);
+    if (i == 4) plan.output = Output::Zero;
+    place(h, plan);
+    outcomes.push_back(lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); }));
+  }
+  for (const Plan& plan : plans) submit(h, plan.job);
+  progress(format("[%llu] %u jobs submitted", (unsigned long long)h.cycle(), jobs));
+
+  for (unsigned i = 0; i < jobs; ++i) {
+    const Plan& plan = plans[i];
+    const lhj_bp::Outcome& want = outcomes[i];
+    const Completion c = wait_completion(h, 400000, format("job %u of the batch", i));
+    progress(format("[%llu] completion %s", (unsigned long long)h.cycle(), describe(c).c_str()));
+    if (c.tag != plan.job.tag || c.status != want.status || c.rounds != want.rounds || c.count != want.count)
+      h.fail(format("completion %s, model %s", describe(c).c_str(), lhj_bp::summary(want).c_str()));
+
+    // Read the records back and compare them with the model's
+    const unsigned size = plan.job.record_bytes();
+    const uint64_t written = std::min<uint64_t>(c.count, plan.job.writable_records());
+    std::vector<Bytes> records(written, Bytes(size));
+    for (uint64_t r = 0; r < written; ++r) h.memory.read_block(plan.job.out_addr + r * size, records[r].data(), size);
+    std::sort(records.begin(), records.end());
+    const bool full = c.count > written;
+    if (full ? !std::includes(want.records.begin(), want.records.end(), records.begin(), records.end())
+             : records != want.records)
+      h.fail(format("records of job %u differ from the model", i));
+    for (const GuardBand& guard : plan.guards)
+      for (size_t k = 0; k < guard.pattern.size(); ++k)
+        if (h.memory.read(guard.addr + k) != guard.pattern[k]) h.fail(format("guard byte of job %u changed", i));
+    h.write_reg(kRegEvents, 0x7);
+  }
+}
+
 // Random jobs on a fabric with random latency, backpressure and gaps on every channel
 void test_random(Harness& h) {
   busy_fabric(h);
@@ -364,6 +411,7 @@ const tb::RegisterTests registration{
     {"validation", "every validation code", test_validation},
     {"chain_errors", "malformed chains of each kind", test_chain_errors},
     {"skew", "Zipf keys and one hot key", test_skew},
+    {"back_to_back", "ten jobs submitted together", test_back_to_back},
     {"random", "random jobs with backpressure and random latency", test_random},
 };
 
