@@ -37,8 +37,14 @@ Plan duplicate_plan(Harness& h, uint32_t n, uint32_t m, unsigned b, unsigned p, 
 void test_smoke(Harness& h) {
   if (h.read_reg(kRegId) != kIdValue) h.fail("ID does not read 0x4C484A42");
   start_engine(h);
-  Plan first = make_plan(h, 200, 300, 0, 0, true);
+  Plan first = make_plan(h, 2000, 3000, 0, 0, true);
+  first.after_submit = [](Harness& harness, JobChecker&) {
+    const uint64_t limit = harness.cycle() + 300;
+    while (!(harness.read_reg(kRegStatus) & kStatusBusy))
+      if (harness.cycle() > limit) harness.fail("STATUS busy never set while the job runs");
+  };
   run_case(h, first, "8-byte tuples, each probe matching one build tuple");
+  if (h.read_reg(kRegStatus) & kStatusBusy) h.fail("STATUS busy still set after the completion");
   Plan second = duplicate_plan(h, 150, 120, 1, 2, false, 40);
   second.job.hash_mode = true;
   run_case(h, second, "16-byte build, 32-byte probe, duplicate 32-bit keys, multiply-shift");
