@@ -27,6 +27,7 @@ include dv/meta_tb/meta.mk
 include dv/bp_tb/bp_tb.mk
 include dv/bp_build_tb/bp_build.mk
 include dv/bp_rd_tb/bp_rd.mk
+include dv/bp_ctrl_tb/bp_ctrl.mk
 include dv/model/model.mk
 include tools/tools.mk
 include tools/bp_sim.mk
