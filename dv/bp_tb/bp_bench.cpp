@@ -196,10 +196,22 @@ void busy_fabric(tb::Harness& h) {
 
 uint64_t job_budget(const Plan& plan, uint64_t count) {
   const lhj_bp::Job& job = plan.job;
+
+  // Count the chain steps of the probes, which grow with the square of a crowded bucket
+  uint64_t steps = 0;
+  if (lhj_bp::validate(job) == lhj_bp::kStatusOk) {
+    std::unordered_map<uint32_t, uint64_t> bucket_sizes;
+    for (const Bytes& tuple : plan.build.tuples) ++bucket_sizes[lhj_bp::bucket(job, lhj_bp::key_of(job, tuple.data()))];
+    for (const Bytes& tuple : plan.probe.tuples) {
+      auto found = bucket_sizes.find(lhj_bp::bucket(job, lhj_bp::key_of(job, tuple.data())));
+      if (found != bucket_sizes.end()) steps += found->second;
+    }
+  }
+
   const uint64_t rounds = job.build_count / std::max<uint32_t>(1, job.node_capacity()) + 1;
   const uint64_t beats = (uint64_t(job.build_count) * job.build_bytes() + uint64_t(job.probe_count) * job.probe_bytes() +
                           count * job.record_bytes()) / 32;
-  return 50000 + 8 * beats * rounds * rounds + 16 * (uint64_t(job.build_count) + job.probe_count) * rounds;
+  return 50000 + 8 * beats * rounds * rounds + 16 * (uint64_t(job.build_count) + job.probe_count) * rounds + 4 * steps;
 }
 
 RunResult run_plan(tb::Harness& h, Plan& plan) {

@@ -59,6 +59,7 @@ JobChecker::JobChecker(tb::Harness& h, const lhj_bp::Job& job, const Side& build
   output_.assign(output_tracked_, 0);
   output_written_.assign(output_tracked_, 0);
   irq_previous_ = h.sample().irq;
+  trace_ = h.plusarg("trace", 0);
   h_.monitor = [this](const tb::PortSample& s, uint64_t cycle) { observe(s, cycle); };
 }
 
@@ -233,6 +234,15 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
     if (new_ar || new_aw)
       fail(cycle, format("%s newly asserted (%s) after %s", new_ar ? "ARVALID" : "AWVALID",
                          hex(new_ar ? s.ar_addr : s.aw_addr).c_str(), cut_reason_.c_str()));
+  }
+
+  // Print the transactions when +trace+1 asks for them
+  if (trace_) {
+    const unsigned long long at = cycle;
+    if (s.ar_valid && s.ar_ready) tb::progress(format("[%llu] AR id %u %s len %u", at, s.ar_id, hex(s.ar_addr).c_str(), s.ar_len));
+    if (s.r_valid && s.r_ready && s.r_last) tb::progress(format("[%llu] R last id %u resp %u", at, s.r_id, s.r_resp));
+    if (s.aw_valid && s.aw_ready) tb::progress(format("[%llu] AW id %u %s len %u", at, s.aw_id, hex(s.aw_addr).c_str(), s.aw_len));
+    if (s.b_valid && s.b_ready) tb::progress(format("[%llu] B id %u resp %u", at, s.b_id, s.b_resp));
   }
 
   if (s.ar_valid && s.ar_ready) {

@@ -99,6 +99,7 @@ class JobChecker {
   tb::PortSample previous_{};
   bool have_previous_ = false;
   bool irq_previous_ = false;
+  bool trace_ = false;
 
   std::deque<Burst> bursts_;
   std::deque<WriteBeat> beats_;
