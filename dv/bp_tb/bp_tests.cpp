@@ -379,7 +379,14 @@ void test_random(Harness& h) {
     uint32_t n = uint32_t(h.rng.below(3000));
     if (h.rng.below(6) == 0) n = capacity + uint32_t(h.rng.below(capacity / 2));
     const uint32_t m = uint32_t(h.rng.below(3000));
-    Plan plan = duplicate_plan(h, n, m, b, p, key64, 1 + uint32_t(h.rng.below(2 * std::max<uint32_t>(n, 1))));
+
+    // Keep the record count and the chain steps of the probes to a few hundred thousand
+    const uint64_t pairs = uint64_t(std::max<uint32_t>(n, 1)) * std::max<uint32_t>(m, 1);
+    const uint32_t distinct = std::max<uint32_t>(1 + uint32_t(h.rng.below(2 * std::max<uint32_t>(n, 1))),
+                                                 uint32_t(pairs / 100000 + 1));
+    unsigned fewest_bits = 1;
+    while (fewest_bits < 15 && (pairs >> fewest_bits) > 500000) ++fewest_bits;
+    Plan plan = duplicate_plan(h, n, m, b, p, key64, distinct);
     if (h.rng.below(4) == 0) {
       KeySpec zipf;
       zipf.kind = Keys::Zipf;
@@ -389,8 +396,8 @@ void test_random(Harness& h) {
       plan.probe.tuples = make_tuples(h.rng, m, p, key64, zipf);
     }
     plan.job.hash_mode = h.rng.below(2);
-    plan.job.bits = 1 + unsigned(h.rng.below(15));
-    plan.job.shift = unsigned(h.rng.below(plan.job.hash_mode ? 64 : 8));
+    plan.job.bits = fewest_bits + unsigned(h.rng.below(16 - fewest_bits));
+    plan.job.shift = plan.job.hash_mode ? unsigned(h.rng.below(64 - plan.job.bits)) : unsigned(h.rng.below(8));
     plan.build.chain = h.rng.below(3) == 0;
     plan.probe.chain = h.rng.below(3) == 0;
     plan.build.chain_spec = ChainSpec{unsigned(h.rng.below(5)), bool(h.rng.below(2))};
