@@ -35,6 +35,7 @@ include tools/pnr.mk
 include tools/unit_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/bp.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
@@ -52,12 +53,13 @@ TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q --top $(TOP) -Wpedantic -Werror --error-limit 0 -f $(FILELIST)
 
-.PHONY: help lint elab test mutants synth pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint elab test test-bp mutants synth pnr format clean check-tools $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint         Verilator and slang on each shipped build"
 	@echo "make elab         elaboration check of each shipped build by synthesis"
-	@echo "make test         testbench on the simulator and on Verilator"
+	@echo "make test         testbenches of both blocks on the simulator and on Verilator"
+	@echo "make test-bp      the engine's model, unit and top-level tests alone"
 	@echo "make coverage     line and branch coverage of rtl/ on Verilator, with cover points"
 	@echo "make formal       SymbiYosys proofs of the queues, read manager, partition stage and write credits"
 	@echo "make synth        synthesis of both builds for ASAP7 at the slow corner"
@@ -68,7 +70,7 @@ help:
 	@echo "make check-tools  report any tool that is not installed"
 	@echo "make clean        remove build/"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-bp
 
 # Check that the encoding matches the package before linting with it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -79,7 +81,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) "-GBUILD=$(BUILD_VALUE_$*)" 2>&1 | tee build/lint/$*.verilator.log
 	$(SLANG_LINT) -G BUILD=lhj_pkg::$(BUILD_NAME_$*) 2>&1 | tee build/lint/$*.slang.log
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-bp
 
 # Run the model checks, the unit and top-level lists, then print one combined line
 MODEL_SELFTEST := build/model/lhj_model_selftest
@@ -112,8 +114,10 @@ test:
 	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
 	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
 	  | tee build/test/smoke.log || status=1; \
+	$(MAKE) test-bp || status=1; \
+	touch $(BP_TEST_LOGS); \
 	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log build/test/meta.log \
-	  build/test/full.log build/test/paged.log build/test/smoke.log || status=1; \
+	  build/test/full.log build/test/paged.log build/test/smoke.log $(BP_TEST_LOGS) || status=1; \
 	exit $$status
 
 # Synthesis of each full-size build with the RAM macros

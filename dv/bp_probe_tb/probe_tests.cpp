@@ -68,7 +68,10 @@ Workload make_workload(Random& random, const Config& config, const Shape& shape)
     uint64_t key = random.chance(shape.match) ? keys[random.below(keys.size())] : random_key(random, config.key64);
 
     // Give some missing 64-bit keys the low half of a build key
-    if (config.key64 && random.chance(0.2)) key = keys[random.below(keys.size())] ^ (random.range(1, 0xffffffffull) << 32);
+    if (config.key64 && random.chance(0.2)) {
+      uint64_t near = keys[random.below(keys.size())];
+      key = near ^ (random.range(1, 0xffffffffull) << 32);
+    }
     set_key(tuple, key, config.key64, random);
     workload.probe.push_back(tuple);
   }
@@ -96,7 +99,9 @@ void run_size_pairs(ProbeBench& bench, Random& random, bool key64) {
       config.table_number = random_table_number(random);
       Shape shape;
       shape.copies_max = 3;
-      bench.run(make_workload(random, config, shape), light_traffic());
+      Traffic traffic = light_traffic();
+      traffic.eager_emit = (build_code + probe_code) % 2 == 1;
+      bench.run(make_workload(random, config, shape), traffic);
     }
   }
 }
@@ -214,6 +219,7 @@ void test_backpressure(ProbeBench& bench, Random& random) {
     traffic.token_stall = 0.3;
     traffic.stall_burst_max = 40;
     traffic.free_delay_max = 30;
+    traffic.eager_emit = round == 1;
     bench.run(make_workload(random, config, Shape{700, 600, 0.8, 4, 0.1}), traffic);
   }
 }
@@ -281,6 +287,7 @@ void test_random(ProbeBench& bench, Random& random) {
     traffic.token_stall = random.unit() * 0.5;
     traffic.stall_burst_max = unsigned(random.range(1, 20));
     traffic.free_delay_max = unsigned(random.range(0, 10));
+    traffic.eager_emit = random.chance(0.5);
     bench.run(make_workload(random, config, shape), traffic);
   }
 }
@@ -321,7 +328,9 @@ Workload rate_workload(Random& random, bool matching) {
 }
 
 void test_rate_j2(ProbeBench& bench, Random& random) {
-  RunStats stats = bench.run(rate_workload(random, true), Traffic());
+  Traffic traffic;
+  traffic.eager_emit = true;
+  RunStats stats = bench.run(rate_workload(random, true), traffic);
   double rate = stats.matches_per_cycle();
   std::printf("J2: %" PRIu64 " matches in %" PRIu64 " cycles, %.3f matches per cycle (target 1.8)\n", stats.matches,
               stats.span(), rate);
@@ -329,7 +338,9 @@ void test_rate_j2(ProbeBench& bench, Random& random) {
 }
 
 void test_rate_j3(ProbeBench& bench, Random& random) {
-  RunStats stats = bench.run(rate_workload(random, false), Traffic());
+  Traffic traffic;
+  traffic.eager_emit = true;
+  RunStats stats = bench.run(rate_workload(random, false), traffic);
   double rate = stats.probes_per_cycle();
   std::printf("J3: %" PRIu64 " probe tuples in %" PRIu64 " cycles, %.3f probe tuples per cycle (target 3.4)\n",
               stats.probes, stats.span(), rate);
