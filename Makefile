@@ -24,18 +24,14 @@ include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
 include dv/meta_tb/meta.mk
-include dv/bp_tb/bp_tb.mk
-include dv/bp_build_tb/bp_build.mk
-include dv/bp_rd_tb/bp_rd.mk
-include dv/bp_ctrl_tb/bp_ctrl.mk
 include dv/model/model.mk
 include tools/tools.mk
-include tools/bp_sim.mk
 include tools/pnr.mk
 include tools/unit_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/bp.mk
+include tools/bp_sim.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
