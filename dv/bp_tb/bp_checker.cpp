@@ -13,6 +13,7 @@ namespace {
 
 constexpr uint64_t kBeat = 32;
 constexpr unsigned kHeaderId = 15;
+constexpr uint64_t kHeaderCheckCycles = 4;
 
 std::string bytes_hex(const Bytes& bytes) {
   std::string text;
@@ -70,10 +71,15 @@ void JobChecker::fail(uint64_t cycle, const std::string& what) const {
 }
 
 void JobChecker::abort_at(uint64_t handshake_cycle) {
-  if (cut_ && cut_cycle_ <= handshake_cycle + 1) return;
+  cut_at(handshake_cycle + 1, format("the ABORT of cycle %llu", (unsigned long long)handshake_cycle));
+}
+
+// Keep the earliest cut
+void JobChecker::cut_at(uint64_t cycle, const std::string& reason) {
+  if (cut_ && cut_cycle_ <= cycle) return;
   cut_ = true;
-  cut_cycle_ = handshake_cycle + 1;
-  cut_reason_ = format("the ABORT of cycle %llu", (unsigned long long)handshake_cycle);
+  cut_cycle_ = cycle;
+  cut_reason_ = reason;
 }
 
 JobChecker::Source JobChecker::classify(uint64_t addr, bool header, uint64_t& page) const {
@@ -250,24 +256,18 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
     on_read(s, cycle);
   }
 
-  // Cut on an error response or a malformed header
+  // Cut on an error response, or in the fourth cycle after the first beat of a malformed header
   if (s.r_valid && s.r_ready) {
     last_r = cycle;
-    if (s.r_resp != tb::kRespOkay && !cut_) {
-      cut_ = true;
-      cut_cycle_ = cycle;
-      cut_reason_ = format("the read error of cycle %llu", (unsigned long long)cycle);
-    }
-    if (s.r_id == kHeaderId && s.r_last && header_outstanding_) {
-      header_outstanding_ = false;
-      if (header_addr_ == build_.bad_header || header_addr_ == probe_.bad_header) {
-        if (header_addr_ && !cut_) {
-          cut_ = true;
-          cut_cycle_ = cycle;
-          cut_reason_ = format("the malformed header %s of cycle %llu", hex(header_addr_).c_str(),
-                               (unsigned long long)cycle);
-        }
-      }
+    if (s.r_resp != tb::kRespOkay) cut_at(cycle, format("the read error of cycle %llu", (unsigned long long)cycle));
+    if (s.r_id == kHeaderId && header_outstanding_) {
+      const bool bad = header_addr_ && (header_addr_ == build_.bad_header || header_addr_ == probe_.bad_header);
+      if (bad && !header_beats_)
+        cut_at(cycle + kHeaderCheckCycles, format("the malformed header %s found in cycle %llu",
+                                                  hex(header_addr_).c_str(),
+                                                  (unsigned long long)(cycle + kHeaderCheckCycles)));
+      ++header_beats_;
+      if (s.r_last) header_outstanding_ = false, header_beats_ = 0;
     }
   }
 
@@ -278,11 +278,7 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
   if (s.b_valid && s.b_ready) {
     saw_b = true;
     last_b = cycle;
-    if (s.b_resp != tb::kRespOkay && !cut_) {
-      cut_ = true;
-      cut_cycle_ = cycle;
-      cut_reason_ = format("the write error of cycle %llu", (unsigned long long)cycle);
-    }
+    if (s.b_resp != tb::kRespOkay) cut_at(cycle, format("the write error of cycle %llu", (unsigned long long)cycle));
   }
 
   // Check that nothing is outstanding once the completion is posted

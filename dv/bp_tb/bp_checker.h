@@ -80,6 +80,7 @@ class JobChecker {
   void check_deferred();
   Source classify(uint64_t addr, bool header, uint64_t& page) const;
   void expect_side(Phase& phase, const Side& side, unsigned size, uint64_t from, uint64_t to) const;
+  void cut_at(uint64_t cycle, const std::string& reason);
   [[noreturn]] void fail(uint64_t cycle, const std::string& what) const;
 
   tb::Harness& h_;
@@ -95,6 +96,7 @@ class JobChecker {
   uint64_t cut_cycle_ = 0;
   std::string cut_reason_;
   bool header_outstanding_ = false;
+  unsigned header_beats_ = 0;
   uint64_t header_addr_ = 0;
   tb::PortSample previous_{};
   bool have_previous_ = false;
