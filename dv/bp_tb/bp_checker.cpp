@@ -130,9 +130,9 @@ void JobChecker::on_read(const tb::PortSample& s, uint64_t cycle) {
   // Start a phase when the side changes
   const bool build = source == Source::Build;
   if (phases_.empty() || phases_.back().build != build) {
-    if (build && !phases_.empty() && (h_.checker.writes_in_flight() || h_.checker.aw_without_data()))
-      fail(cycle, format("round %zu starts with %u writes of the previous round outstanding", phases_.size() / 2,
-                         h_.checker.writes_in_flight()));
+    if (build && !phases_.empty() && deferred_writes_)
+      fail(cycle, format("round %zu starts with %u deferred writes of the previous round outstanding",
+                         phases_.size() / 2, deferred_writes_));
     phases_.emplace_back();
     phases_.back().build = build;
   }
@@ -206,6 +206,8 @@ void JobChecker::on_write_request(const tb::PortSample& s, uint64_t cycle) {
     if (source != Source::Region0 && source != Source::Region1) return;
     stream = source == Source::Region1 ? 2 : 1;
     have_aw_[3 - stream] = false;
+    deferred_ids_ |= 1u << s.aw_id;
+    ++deferred_writes_;
   }
   if (have_aw_[stream] && s.aw_addr <= last_aw_[stream])
     fail(cycle, format("write %s requested after %s in the same stream", hex(s.aw_addr).c_str(),
@@ -277,6 +279,7 @@ void JobChecker::observe(const tb::PortSample& s, uint64_t cycle) {
 
   if (s.b_valid && s.b_ready) {
     saw_b = true;
+    if (deferred_ids_ >> s.b_id & 1) deferred_ids_ &= ~(1u << s.b_id), --deferred_writes_;
     last_b = cycle;
     if (s.b_resp != tb::kRespOkay) cut_at(cycle, format("the write error of cycle %llu", (unsigned long long)cycle));
   }

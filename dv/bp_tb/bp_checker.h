@@ -111,6 +111,9 @@ class JobChecker {
   // Last AW address of the output stream and of each region's stream
   uint64_t last_aw_[3] = {0, 0, 0};
   bool have_aw_[3] = {false, false, false};
+  // Deferred-list writes without their response, by AWID
+  uint32_t deferred_ids_ = 0;
+  unsigned deferred_writes_ = 0;
 };
 
 }  // namespace bp
