@@ -48,8 +48,9 @@ Rates measure(Harness& h, Plan& plan, const char* label, double build_units, dou
 }
 
 void require(Harness& h, const char* name, double figure, double target, const char* unit) {
-  progress(format("%s: %.3f %s, target %.3f", name, figure, unit, target));
-  if (figure < target) h.fail(format("%s below its target: %.3f %s, target %.3f", name, figure, unit, target));
+  const std::string units = *unit ? std::string(" ") + unit : "";
+  progress(format("%s: %.3f%s, target %.3f", name, figure, units.c_str(), target));
+  if (figure < target) h.fail(format("%s below its target: %.3f%s, target %.3f", name, figure, units.c_str(), target));
 }
 
 void test_rate_j1(Harness& h) {
