@@ -31,6 +31,7 @@ include tools/unit_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/bp.mk
+include tools/bp_sim.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
