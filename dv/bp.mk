@@ -29,12 +29,18 @@ lint-bp:
 BP_MODEL_SELFTEST := build/bp_model/lhj_bp_model_selftest
 BP_MODEL_DUMP := build/bp_model/lhj_bp_model_dump
 BP_TEST_BINARIES = $(BP_MODEL_SELFTEST) $(BP_MODEL_DUMP) $(foreach unit,$(BP_UNIT_BENCHES),$(call BP_UNIT_BINARY,$(unit))) \
-  $(BP_SIM_BINARY) $(BP_SIM_SWEEP_BINARY) $(BP_TB_BUILD_DIR)/lhj_bp_tb
+  $(BP_SIM_BINARY) $(BP_TB_BUILD_DIR)/lhj_bp_tb $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb
+
+# The random jobs and the rate measurements take several times as long on the
+# simulator as on Verilator, so they run on Verilator only, and the simulator
+# runs every other entry of the top-level list.
+BP_SIM_FILTER := ^(?!random$$)
+BP_TEST_BUILD_JOBS := 4
 
 # Run the engine's model checks, unit lists and top-level lists, one log each
 # Every log ends with the runner's summary line, which the test target adds up.
 test-bp:
-	@$(MAKE) $(BP_TEST_BINARIES) || { echo "0 passed, 1 failed"; exit 1; }
+	@$(MAKE) -j $(BP_TEST_BUILD_JOBS) JOBS=2 $(BP_TEST_BINARIES) || { echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p build/test
 	@status=0; \
 	echo "test: engine reference model self-test"; \
@@ -47,17 +53,17 @@ test-bp:
 	  $(PYTHON) $(TEST_RUNNER) --binary build/bp_$${unit}_tb/lhj_bp_$${unit}_tb --list dv/tests/bp_$${unit}_tests.txt \
 	    --log-dir build/test/bp_$$unit --jobs $(JOBS) 2>&1 | tee build/test/bp_$$unit.log || status=1; \
 	done; \
-	echo "test: engine top-level list on $(BP_SIM_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_BINARY) --list dv/tests/bp_tests.txt \
+	echo "test: engine top-level list on $(BP_TB_BUILD_DIR)/lhj_bp_tb"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_tests.txt \
 	  --log-dir build/test/bp_top --jobs $(JOBS) 2>&1 | tee build/test/bp_top.log || status=1; \
-	echo "test: engine sweep list on $(BP_SIM_SWEEP_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_SWEEP_BINARY) --list dv/tests/bp_sweep_tests.txt \
+	echo "test: engine sweep list on $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_sweep_tests.txt \
 	  --log-dir build/test/bp_sweep --jobs $(JOBS) 2>&1 | tee build/test/bp_sweep.log || status=1; \
-	echo "test: engine smoke tests on $(BP_TB_BUILD_DIR)/lhj_bp_tb"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_tests.txt --filter '^smoke$$' \
-	  --log-dir build/test/bp_smoke --jobs $(JOBS) 2>&1 | tee build/test/bp_smoke.log || status=1; \
+	echo "test: engine top-level list without random jobs and rates on $(BP_SIM_BINARY)"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_BINARY) --list dv/tests/bp_tests.txt --skip-rate \
+	  --filter '$(BP_SIM_FILTER)' --log-dir build/test/bp_sim --jobs $(JOBS) 2>&1 | tee build/test/bp_sim.log || status=1; \
 	exit $$status
 
 BP_TEST_LOGS := build/test/bp_model.log build/test/bp_crosscheck.log \
   $(foreach unit,$(BP_UNIT_BENCHES),build/test/bp_$(unit).log) \
-  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_smoke.log
+  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_sim.log
