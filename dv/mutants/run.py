@@ -67,11 +67,12 @@ def run_mutant(row, options):
         return row["id"], "line gone", ""
 
     # A row that names a list of its own runs that list alone, and every test
-    # in it must fail
+    # in it must fail. A list named paged_* runs on the paged build.
     lists = [name.strip() for name in row["test"].split(",") if name.strip()]
     own_list = bool(lists) and Path(options.test_list).name not in lists
     if own_list:
-        targets = [(options.binary_target, Path(options.test_list).parent / name) for name in lists]
+        targets = [(options.paged_binary_target if name.startswith("paged_") else options.binary_target,
+                    Path(options.test_list).parent / name) for name in lists]
     else:
         targets = [(options.binary_target, Path(options.test_list))]
         if row["unit"] == "fill":
