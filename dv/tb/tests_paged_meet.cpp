@@ -147,18 +147,18 @@ void finish_job(Harness& h, Run& run, std::deque<lhj::RingPage>& supply, uint64_
 
 // Discard meeting the take
 
-// Present PAGE_DISCARD in cycle present and return the cycle of its handshake
-uint64_t discard_at(Harness& h, uint64_t present) {
-  if (present < h.cycle()) throw TestFailure("test setup: the discard would be presented in the past");
+// Present a register write in cycle present and return the cycle of its later handshake
+uint64_t write_at(Harness& h, uint32_t addr, uint32_t data, uint64_t present) {
+  if (present < h.cycle()) throw TestFailure("test setup: the write would be presented in the past");
   LiteDrive& lite = h.lite;
   uint64_t handshake = 0;
   bool responded = false;
-  h.set_deadline(present + 2000, "PAGE_DISCARD write");
+  h.set_deadline(present + 2000, format("write of register %s", hex(addr).c_str()));
   while (!responded) {
     if (h.cycle() == present) {
       lite.aw_valid = lite.w_valid = lite.b_ready = true;
-      lite.aw_addr = uint16_t(LHJ_REG_PAGE_DISCARD);
-      lite.w_data = 1;
+      lite.aw_addr = uint16_t(addr);
+      lite.w_data = data;
       lite.w_strb = 0xF;
     }
     h.step();
@@ -167,7 +167,7 @@ uint64_t discard_at(Harness& h, uint64_t present) {
     if (lite.aw_valid && s.lite_aw_ready) lite.aw_valid = false, handshake = std::max(handshake, cycle);
     if (lite.w_valid && s.lite_w_ready) lite.w_valid = false, handshake = std::max(handshake, cycle);
     if (lite.b_ready && s.lite_b_valid) {
-      if (s.lite_b_resp != kRespOkay) h.fail(format("PAGE_DISCARD response %u", s.lite_b_resp));
+      if (s.lite_b_resp != kRespOkay) h.fail(format("register %s write response %u", hex(addr).c_str(), s.lite_b_resp));
       lite.b_ready = false;
       responded = true;
     }
@@ -175,6 +175,8 @@ uint64_t discard_at(Harness& h, uint64_t present) {
   h.clear_deadline();
   return handshake;
 }
+
+uint64_t discard_at(Harness& h, uint64_t present) { return write_at(h, LHJ_REG_PAGE_DISCARD, 1, present); }
 
 struct MeetTrial {
   long offset;
@@ -328,6 +330,160 @@ void test_paged_close_queue(Harness& h) {
   close_burst(h, 12, 2);
 }
 
+// Take backlog
+
+// Every partition fills its first 4K page round robin and opens its second
+// page with its last tuple. An 8K page between the first and the second pages
+// holds that last round back, so its lines wait in flush and take their pages
+// one a cycle once the 8K page is discarded. Takes of second pages read and
+// write the page count two cycles apart, so they queue behind each other.
+struct Backlog {
+  Run run;
+  lhj::RingPage odd;
+};
+
+Backlog hold_last_round(Harness& h, unsigned code, unsigned bits, const std::string& label) {
+  if (page_count(h) != 0 || !ring.pages.queued.empty()) throw TestFailure("test setup: the ring must start empty");
+  lhj::Job j = make_job(h, 0, code, bits, LHJ_PAGE_4K);
+  j.length = (j.page_tuples() + 1) * j.partitions();
+  write_round_robin(h, j, j.partitions());
+
+  // Fill the ring with the first pages, the 8K page and the second pages
+  std::vector<lhj::RingPage> first, second;
+  for (unsigned p = 0; p < j.partitions(); ++p) first.push_back(new_page(LHJ_PAGE_4K));
+  const lhj::RingPage odd = new_page(LHJ_PAGE_8K);
+  for (unsigned p = 0; p < j.partitions(); ++p) second.push_back(new_page(LHJ_PAGE_4K));
+  for (const auto& page : first) push_page(h, ring.pages, page);
+  push_page(h, ring.pages, odd);
+  for (const auto& page : second) push_page(h, ring.pages, page);
+
+  Run run = start_job(h, j, label);
+  if (run.expected.pages_needed != 2ull * j.partitions()) throw TestFailure("test setup: the job must take two pages a partition");
+  run.offered = first;
+  run.offered.insert(run.offered.end(), second.begin(), second.end());
+
+  // Wait until the job waits on the 8K page and its writes have stopped
+  h.set_deadline(h.cycle() + 40ull * j.length + 20000, format("the wait of '%s' on the 8K page", label.c_str()));
+  while (!(h.read_reg(LHJ_REG_STATUS) & LHJ_STATUS_PAGE_WAIT)) h.step(16);
+  while (true) {
+    h.step(32);
+    const uint64_t last_aw = h.hbm.writes().empty() ? 0 : h.hbm.writes().back().aw_cycle;
+    if (h.cycle() > last_aw + 300 && h.hbm.writes_outstanding() == 0) break;
+  }
+  h.clear_deadline();
+  if (h.completions_waiting()) h.fail(format("'%s' completed while it waited on the 8K page", label.c_str()));
+  const lhj::RingPage head = read_head(h);
+  if (!(head == odd))
+    h.fail(format("PAGE_HEAD reads %s while '%s' waits, expected the 8K page %s", page_text(head).c_str(),
+                  label.c_str(), page_text(odd).c_str()));
+  progress(format("[%llu] '%s' waits on the 8K page with %llu of %llu pages taken", (unsigned long long)h.cycle(),
+                  label.c_str(), (unsigned long long)(ring.pages.queued.size() - page_count(h)),
+                  (unsigned long long)run.expected.pages_needed));
+  return {run, odd};
+}
+
+// Release the held round by discarding the 8K page, and return the handshake
+uint64_t release_round(Harness& h, Backlog& backlog) {
+  const uint64_t handshake = discard_at(h, h.cycle());
+  forget_page(ring.pages, backlog.odd);
+  h.write_reg(LHJ_REG_EVENTS, LHJ_EVENT_PAGE_MISMATCH);
+  return handshake;
+}
+
+void run_backlogs(Harness& h, unsigned code, double w_ready) {
+  require_paged_build(h);
+  ring = Ring{};
+  h.lite_random = false;
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.fixed_latency = true;
+  h.hbm.config.fixed_cycles = 40;
+  if (w_ready < 1.0) {
+    h.hbm.config.backpressure = true;
+    h.hbm.config.channels = kChannelW;
+    h.hbm.config.ready_probability = w_ready;
+  }
+
+  for (unsigned bits : {2u, 3u, 4u, 5u}) {
+    Backlog backlog = hold_last_round(h, code, bits, format("last round of %u partitions held", 1u << bits));
+    const uint64_t handshake = release_round(h, backlog);
+    progress(format("[%llu] 8K page discarded at cycle %llu", (unsigned long long)h.cycle(),
+                    (unsigned long long)handshake));
+    std::deque<lhj::RingPage> none;
+    finish_job(h, backlog.run, none, 40000);
+  }
+}
+
+// 16-byte tuples, so each held line is one beat and a partial line of the drain
+void test_paged_take_queue_full(Harness& h) { run_backlogs(h, LHJ_TUPLE_16, 1.0); }
+
+// 64-byte tuples with WREADY throttled. The held lines keep flush full, so the
+// headers of their closed pages wait in meta, the phase moves on once the
+// lines have their AWs, and the directory walk starts while the last page
+// counts are still read and written.
+void test_paged_take_walk(Harness& h) { run_backlogs(h, LHJ_TUPLE_64, 0.25); }
+
+// Abort while the released round takes its pages
+// The job waits on the 8K page, the discard releases it and ABORT follows
+// offset cycles after the discard response. Each aborted job is checked for
+// its status and the bounds of its writes, and the same job then runs clean.
+void test_paged_abort_takes(Harness& h) {
+  require_paged_build(h);
+  ring = Ring{};
+  h.lite_random = false;
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.fixed_latency = true;
+  h.hbm.config.fixed_cycles = 40;
+  const unsigned bits = 3;
+  const unsigned last_offset = unsigned(h.plusarg("offsets", 24));
+
+  for (unsigned offset = 0; offset <= last_offset; ++offset) {
+    Backlog backlog = hold_last_round(h, LHJ_TUPLE_16, bits, format("abort %u cycles after the release", offset));
+    Run& run = backlog.run;
+    const uint64_t discard = release_round(h, backlog);
+    const uint64_t abort = write_at(h, LHJ_REG_CONTROL, LHJ_CONTROL_ENABLE | LHJ_CONTROL_ABORT, h.cycle() + offset);
+
+    // Take the ABORTED completion
+    h.set_deadline(h.cycle() + 5000, format("completion of '%s'", run.label.c_str()));
+    while (!h.completions_waiting()) h.step(8);
+    h.clear_deadline();
+    const Completion record = h.pop_completion();
+    if (record.tag != run.job.tag || record.status != LHJ_STATUS_ABORTED || record.count != 0)
+      h.fail(format("'%s' completed with tag %u status 0x%02x count %u, expected tag %u status 0x%02x count 0",
+                    run.label.c_str(), record.tag, record.status, record.count, run.job.tag, LHJ_STATUS_ABORTED));
+    h.step(200);
+    if (h.hbm.writes_outstanding() || h.hbm.reads_outstanding())
+      h.fail(format("'%s' left %zu writes and %zu reads outstanding after its completion", run.label.c_str(),
+                    h.hbm.writes_outstanding(), h.hbm.reads_outstanding()));
+
+    // Check the pages taken and the bounds of the writes
+    const unsigned count = page_count(h);
+    const uint64_t taken = ring.pages.queued.size() - std::min<uint64_t>(count, ring.pages.queued.size());
+    if (count > ring.pages.queued.size() || taken < run.job.partitions() || taken > run.expected.pages_needed)
+      h.fail(format("'%s' took %llu pages with PAGE_COUNT %u, expected %u to %llu", run.label.c_str(),
+                    (unsigned long long)taken, count, run.job.partitions(),
+                    (unsigned long long)run.expected.pages_needed));
+    ring.pages.queued.erase(ring.pages.queued.begin(), ring.pages.queued.begin() + taken);
+    std::vector<uint64_t> written;
+    const auto& bytes = h.hbm.byte_writes();
+    for (size_t i = run.bytes_begin; i < bytes.size(); ++i) written.push_back(bytes[i].addr);
+    const lhj::PagedCheck check = lhj::check_paged_bounds(run.job, run.offered, taken, written);
+    if (!check.ok())
+      h.fail(format("'%s': %zu writes out of bounds, first: %s", run.label.c_str(), check.findings.size(),
+                    check.findings[0].text.c_str()));
+    progress(format("[%llu] '%s': discard at %llu, ABORT at %llu, %llu pages taken, %zu bytes written",
+                    (unsigned long long)h.cycle(), run.label.c_str(), (unsigned long long)discard,
+                    (unsigned long long)abort, (unsigned long long)taken, written.size()));
+
+    // Empty the ring and run the same job clean
+    while (!ring.pages.queued.empty()) discard_head(h, ring.pages, ring.pages.queued.front());
+    h.hbm.clear_logs();
+    Backlog clean = hold_last_round(h, LHJ_TUPLE_16, bits, format("clean job after the abort at offset %u", offset));
+    release_round(h, clean);
+    std::deque<lhj::RingPage> none;
+    finish_job(h, clean.run, none, 20000);
+  }
+}
+
 const RegisterTests registration{
     {"paged_meet_discard", "paged build: PAGE_DISCARD in the cycle the job takes the head page",
      test_paged_meet_discard},
@@ -337,6 +493,12 @@ const RegisterTests registration{
      test_paged_lines_held},
     {"paged_close_queue", "paged build: 4096 pages closing together with the write channel throttled hard",
      test_paged_close_queue},
+    {"paged_take_queue_full", "paged build: a held round of second pages taken back to back from 16-byte lines",
+     test_paged_take_queue_full},
+    {"paged_take_walk", "paged build: a held round of second pages still taken when the directory walk starts",
+     test_paged_take_walk},
+    {"paged_abort_takes", "paged build: ABORT swept over a round of second pages being taken",
+     test_paged_abort_takes},
 };
 
 }  // namespace
