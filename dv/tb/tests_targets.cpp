@@ -1,6 +1,7 @@
 // Performance targets and second passes
 
 #include <algorithm>
+#include <cstdint>
 #include <vector>
 
 #include "job_runner.h"
@@ -334,7 +335,63 @@ void test_credit_overhead(Harness& h) {
     h.fail(format("credit overhead %.2f cycles is above %.0f", overhead, kCreditOverhead));
 }
 
+// Metadata phase at 4,096 partitions, from the ports
+struct MetaWindow {
+  uint64_t last_meta_b = 0;
+  uint64_t irq_rise = 0;
+  bool irq_before = false;
+  std::vector<bool> meta_id = std::vector<bool>(256, false);
+};
+
+void test_meta_4096(Harness& h) {
+  fixed_fabric(h);
+  lhj::Job j = place_job(h, 32 * 1024, LHJ_TUPLE_8, 12, 0);
+  j.irq = true;
+  lhj::fill_input(h.memory, j, h.rng.next(), lhj::StimSpec{});
+  JobCase c = prepare(h, j, "32768 tuples into 4096 partitions");
+  h.write_reg(LHJ_REG_IRQ_ENABLE, LHJ_EVENT_COMPLETION);
+
+  // Follow the write responses of the metadata and irq_o
+  const uint64_t meta_begin = j.meta_addr;
+  const uint64_t meta_end = j.meta_addr + 2ull * 4 * j.partitions();
+  MetaWindow window;
+  h.monitor = [&](const PortSample& s, uint64_t cycle) {
+    if (s.aw_valid && s.aw_ready) window.meta_id[s.aw_id] = s.aw_addr >= meta_begin && s.aw_addr < meta_end;
+    if (s.b_valid && s.b_ready && window.meta_id[s.b_id]) window.last_meta_b = cycle;
+    if (s.irq && !window.irq_before && !window.irq_rise) window.irq_rise = cycle;
+    window.irq_before = s.irq;
+  };
+  run_one(h, c, long_job());
+  h.monitor = nullptr;
+
+  // Find the last output W and the first metadata AW in the write log
+  uint64_t last_output_w = 0, first_meta_aw = UINT64_MAX;
+  unsigned meta_bursts = 0;
+  for (const WriteRecord& w : h.hbm.writes()) {
+    if (w.addr >= meta_begin && w.addr < meta_end) {
+      first_meta_aw = std::min(first_meta_aw, w.aw_cycle);
+      ++meta_bursts;
+    } else {
+      last_output_w = std::max(last_output_w, w.last_w_cycle);
+    }
+  }
+  if (!last_output_w || !meta_bursts || !window.last_meta_b || !window.irq_rise || first_meta_aw < last_output_w ||
+      window.irq_rise < window.last_meta_b)
+    throw TestFailure(format("metadata window not found: last output W %llu, first metadata AW %llu, last "
+                             "metadata B %llu, irq_o rise %llu",
+                             (unsigned long long)last_output_w, (unsigned long long)first_meta_aw,
+                             (unsigned long long)window.last_meta_b, (unsigned long long)window.irq_rise));
+  const uint64_t phase = window.irq_rise - last_output_w;
+  progress(format("metadata phase: %llu cycles from the last output W to the rise of irq_o", (unsigned long long)phase));
+  progress(format("metadata writes: %u bursts, first AW %llu cycles after the last output W, last B %llu cycles "
+                  "after the first AW, irq_o %llu cycles after the last B",
+                  meta_bursts, (unsigned long long)(first_meta_aw - last_output_w),
+                  (unsigned long long)(window.last_meta_b - first_meta_aw),
+                  (unsigned long long)(window.irq_rise - window.last_meta_b)));
+}
+
 const RegisterTests registration{
+    {"meta_4096", "metadata phase of a 4096-partition job, measured at the ports", test_meta_4096},
     {"uc2_zipf", "Zipf 1.0 ranks into 1024 partitions, scatter rate of 2.0 or better", test_uc2_zipf},
     {"uc2_zipf_bank", "hash-mode Zipf 1.0 into 1024 partitions with constants that load one low-bits group",
      test_uc2_zipf_bank},
