@@ -10,3 +10,4 @@ formal/lhj_fill_bank_props.sv
 formal/lhj_fill_drain_props.sv
 formal/lhj_fill_readout_props.sv
 formal/lhj_meta_page_props.sv
+formal/lhj_hist_page_props.sv
