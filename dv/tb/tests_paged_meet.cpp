@@ -423,9 +423,10 @@ void test_paged_take_queue_full(Harness& h) { run_backlogs(h, LHJ_TUPLE_16, 1.0)
 void test_paged_take_walk(Harness& h) { run_backlogs(h, LHJ_TUPLE_64, 0.25); }
 
 // Abort while the released round takes its pages
-// The job waits on the 8K page, the discard releases it and ABORT follows
-// offset cycles after the discard response. Each aborted job is checked for
-// its status and the bounds of its writes, and the same job then runs clean.
+// The job waits on the 8K page, the discard releases it and ABORT is
+// presented offset cycles after the EVENTS write that follows the discard.
+// Each aborted job is checked for its status and the bounds of its writes,
+// and the same job then runs clean.
 void test_paged_abort_takes(Harness& h) {
   require_paged_build(h);
   ring = Ring{};
