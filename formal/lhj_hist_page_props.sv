@@ -19,22 +19,22 @@ module lhj_hist_page_props
     input page_size_e page_size_i,
     input page_t head_i,
 
-    input logic                          go,
-    input logic                          take_o,
-    input logic                          need_page,
-    input logic         [    PART_W-1:0] head_part,
-    input logic         [           3:0] head_tuples,
-    input logic                          meta_accept,
-    input logic                          meta_room,
-    input logic                          meta3_valid_q,
-    input page_report_t                  meta_report,
-    input logic         [           1:0] line_tuples_log2,
-    input logic                          chain_write,
-    input logic         [   INDEX_W-1:0] chain_addr,
-    input page_chain_t                   chain_wdata,
-    input logic                          chain_idle,
-    input logic                          count1_valid_q,
-    input logic                          count2_valid_q,
+    input logic                            go,
+    input logic                            take_o,
+    input logic                            need_page,
+    input logic         [      PART_W-1:0] head_part,
+    input logic         [             3:0] head_tuples,
+    input logic                            meta_accept,
+    input logic                            meta_room,
+    input logic                            meta3_valid_q,
+    input page_report_t                    meta_report,
+    input logic         [             1:0] line_tuples_log2,
+    input logic                            chain_write,
+    input logic         [     INDEX_W-1:0] chain_addr,
+    input page_chain_t                     chain_wdata,
+    input logic                            chain_idle,
+    input logic                            count1_valid_q,
+    input logic                            count2_valid_q,
     input logic         [TAKE_COUNT_W-1:0] take_count,
     input logic         [ PAGE_LINE_W-1:0] page_lines
 );
@@ -61,7 +61,7 @@ module lhj_hist_page_props
 
   // Pick the partition to shadow
   // The proof lets the solver choose one after each reset, and the simulation
-  // shadows partition 0, which every job has.
+  // shadows partition 0, which every job with tuples in it uses.
 `ifdef FORMAL
   logic [INDEX_W-1:0] choice;
   logic [INDEX_W-1:0] watched_q;
@@ -139,13 +139,15 @@ module lhj_hist_page_props
   // later pages come within its depth.
   always_comb begin
     if (rst_ni) begin
-      HistPageEnvPageLines_M : assume (page_lines == PAGE_LINE_W'(2) || page_lines == PAGE_LINE_W'(3));
+      HistPageEnvPageLines_M :
+      assume (page_lines == PAGE_LINE_W'(2) || page_lines == PAGE_LINE_W'(3));
       HistPageEnvTakeGap_M : assume (take_spaced);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && $past(rst_ni)) HistPageEnvPageLinesKept_M : assume (page_lines == $past(page_lines));
+    if (rst_ni && $past(rst_ni))
+      HistPageEnvPageLinesKept_M : assume (page_lines == $past(page_lines));
   end
 
   // Check the derived count alone, because its multiply slows the solver
@@ -181,19 +183,21 @@ module lhj_hist_page_props
   end
 `else
   `LHJ_ASSERT(HistPageEnvTakeGap_M, take_spaced)
-  `LHJ_ASSERT(PageCountWrite_A,
-              chain_write && chain_addr == watched |-> chain_wdata.pages == written_q + 1'b1
-                  && chain_wdata.first == first_q)
+  `LHJ_ASSERT(
+      PageCountWrite_A,
+      chain_write && chain_addr == watched |-> chain_wdata.pages == written_q + 1'b1 && chain_wdata.first == first_q)
   `LHJ_ASSERT(PageWritesBehind_A, written_q <= taken_q)
   `LHJ_ASSERT(PageWritesDone_A, chain_idle |-> written_q == taken_q)
   `LHJ_ASSERT(PageReportHasPage_A, watched_report |-> meta_report.has_page == (taken_q != '0))
-  `LHJ_ASSERT(PageReportChain_A,
-              watched_report && meta_report.has_page |-> meta_report.state.pages == CHAIN_W'(taken_q)
-                  && meta_report.state.first == first_q)
-  `LHJ_ASSERT(PageReportTuples_A,
-              watched_report && meta_report.has_page |-> meta_report.state.page_tuples == page_tuples_q)
-  `LHJ_ASSERT(PageDerivedCount_A,
-              meta3_valid_q && meta_report.state.pages != '0 |-> meta_report.state.tuples == derived_tuples)
+  `LHJ_ASSERT(
+      PageReportChain_A,
+      watched_report && meta_report.has_page |-> meta_report.state.pages == CHAIN_W'(taken_q) && meta_report.state.first == first_q)
+  `LHJ_ASSERT(
+      PageReportTuples_A,
+      watched_report && meta_report.has_page |-> meta_report.state.page_tuples == page_tuples_q)
+  `LHJ_ASSERT(
+      PageDerivedCount_A,
+      meta3_valid_q && meta_report.state.pages != '0 |-> meta_report.state.tuples == derived_tuples)
   `LHJ_COVER(TakeQueueFull_C, take_count == TAKE_COUNT_W'(TAKE_DEPTH))
   `LHJ_COVER(ClearWithTakes_C, clear_i && (take_count != '0 || count1_valid_q || count2_valid_q))
   `LHJ_COVER(DirectoryHeld_C, state_req_valid_i && meta_enable_i && meta_room && !chain_idle)
@@ -216,23 +220,23 @@ module lhj_hist_page_formal
 #(
     parameter int unsigned PARTITION_BITS_MAX = 2
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              clear_i,
-    input logic              drop_i,
-    input logic              addr_enable_i,
-    input logic              meta_enable_i,
-    input logic        [2:0] page_size_i,
-    input logic        [1:0] tuple_size_i,
-    input logic              addr_req_valid_i,
-    input addr_req_t         addr_req_i,
-    input logic              addr_rsp_ready_i,
-    input logic              state_req_valid_i,
-    input logic [PART_W-1:0] state_req_part_i,
-    input logic              state_rsp_ready_i,
-    input logic              head_valid_i,
-    input page_t             head_i,
-    input logic              close_ready_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   clear_i,
+    input logic                   drop_i,
+    input logic                   addr_enable_i,
+    input logic                   meta_enable_i,
+    input logic      [       2:0] page_size_i,
+    input logic      [       1:0] tuple_size_i,
+    input logic                   addr_req_valid_i,
+    input addr_req_t              addr_req_i,
+    input logic                   addr_rsp_ready_i,
+    input logic                   state_req_valid_i,
+    input logic      [PART_W-1:0] state_req_part_i,
+    input logic                   state_rsp_ready_i,
+    input logic                   head_valid_i,
+    input page_t                  head_i,
+    input logic                   close_ready_i
 );
 
   localparam int unsigned PARTS = 1 << PARTITION_BITS_MAX;
@@ -280,8 +284,7 @@ module lhj_hist_page_formal
           || meta_enable_i)));
       HistPageEnvLinesDone_M : assume (!meta_enable_i || lines_owed_q == '0);
       HistPageEnvConfig_M : assume (page_size_i <= 3'(PAGE_64K) && tuple_size_i <= 2'd3);
-      HistPageEnvPart_M :
-      assume (32'(addr_req_i.part) < PARTS && 32'(state_req_part_i) < PARTS);
+      HistPageEnvPart_M : assume (32'(addr_req_i.part) < PARTS && 32'(state_req_part_i) < PARTS);
       HistPageEnvTuples_M :
       assume (addr_req_i.tuples != '0 && 32'(addr_req_i.tuples) <= (1 << line_tuples_log2));
       HistPageEnvLastLine_M :
@@ -292,7 +295,8 @@ module lhj_hist_page_formal
   // Keep the job settings over a run
   always_ff @(posedge clk_i) begin
     if (started_q && rst_ni && $past(rst_ni)) begin
-      HistPageEnvStable_M : assume (page_size_i == $past(page_size_i) && tuple_size_i == $past(tuple_size_i));
+      HistPageEnvStable_M :
+      assume (page_size_i == $past(page_size_i) && tuple_size_i == $past(tuple_size_i));
     end
   end
 
