@@ -119,14 +119,13 @@ module lhj_hist_page_props
   // Count cycles since each partition took a page
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_take_q <= '1;
-    end else if (clear_i) begin
-      since_take_q <= '1;
+      for (int unsigned part = 0; part < PARTS; part++) since_take_q[part] <= '1;
     end else begin
       for (int unsigned part = 0; part < PARTS; part++) begin
-        if (since_take_q[part] != '1) since_take_q[part] <= since_take_q[part] + 1'b1;
+        if (clear_i) since_take_q[part] <= '1;
+        else if (since_take_q[part] != '1) since_take_q[part] <= since_take_q[part] + 1'b1;
       end
-      if (take_o) since_take_q[head_part[INDEX_W-1:0]] <= '0;
+      if (take_o && !clear_i) since_take_q[head_part[INDEX_W-1:0]] <= '0;
     end
   end
 
