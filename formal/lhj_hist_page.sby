@@ -5,7 +5,7 @@ reach
 
 [options]
 count: mode bmc
-count: depth 14
+count: depth 16
 derived: mode bmc
 derived: depth 8
 reach: mode cover

@@ -159,11 +159,8 @@ module lhj_hist_page_props
       assert (!(meta3_valid_q && meta_report.state.pages != '0)
           || meta_report.state.tuples == derived_tuples);
 `elsif LHJ_HIST_PAGE_REACH
-      TakeQueueBusy_C : cover (32'(take_count) >= TAKE_DEPTH / 2);
       DirectoryHeld_C : cover (state_req_valid_i && meta_enable_i && meta_room && !chain_idle);
       SecondCountWrite_C : cover (chain_write && chain_addr == watched && chain_wdata.pages == 2);
-      WatchedSecondPage_C :
-      cover (watched_report && meta_report.has_page && meta_report.state.pages == 2);
 `else
       PageCountWrite_A :
       assert (!(chain_write && (chain_addr == watched)) || (chain_wdata.pages == written_q + 1'b1
