@@ -35,8 +35,9 @@ tuple and page sizes were worked through and found sound. Runs of
 ``paged_close_burst``, ``paged_lines_held``, ``paged_abort_phases``,
 ``paged_write_error``, ``paged_full_pages``, ``paged_random`` and
 ``paged_backpressure`` with a temporary monitor never filled the take queue and
-never met a clear with a take queued, so those two cases rest on the reasoning
-alone. The second change made the fold of the partition bits the bank of fill
+never met a clear with a take queued. ``paged_take_queue_full`` and
+``paged_abort_takes`` were written later to reach both, and a temporary monitor
+saw each of them do so. The second change made the fold of the partition bits the bank of fill
 and of the counters in both builds. Its cases F1 to F3 follow. Partition bits 1
 to 12, the drain walk and its find-first, a tail of p merged with the held head
 of p + 1 in the same bank or in another, the prefix walk, the cursor lookup of a

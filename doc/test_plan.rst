@@ -117,6 +117,10 @@ misses the target.
      - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset five cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
      - 262,144 uniform tuples, 4,096 partitions (512 lines)
      - an end offset taken in every cycle that hist offers one
+   * - ``meta_4096``
+     - Metadata phase length at the top level, in cycles from the last W handshake of a burst to the output array to the rise of ``irq_o`` that the job's completion raises. The test also prints the cycles from that W handshake to the first metadata AW handshake, from there to the last metadata B handshake, and from that to the rise of ``irq_o``.
+     - 32,768 uniform 8-byte tuples, 4,096 partitions (512 metadata lines), with ``IRQ_ENABLE`` bit 0 set
+     - none, the figure is printed
    * - ``zipf_bank_sweep``
      - Scatter rate in the steady window defined below, printed beside the rate with the window of ``uc1``, which has no target here
      - 64 jobs of 8,192 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions. There are 16 odd constants drawn from the seed, each run at shifts 0, 20, 28 (bits 28 to 37, across bit 32) and 52.
@@ -463,6 +467,24 @@ trial, so a trial that misses its planned cycle fails.
    * - ``paged_close_queue``
      - 64-byte tuples sent round robin to 4,096 partitions, so that 4,096 first pages close within one round, with AWREADY and WREADY high with a probability of 0.15 and three quarters of the ready write responses withheld. Reads run at full rate. It runs 3.7 million cycles (about seven minutes on the coverage build) and is not in the paged list, because the ring stays filled and the closed-page queue therefore stays below half. You run it by hand with ``build/sim_paged/lhj_tb --test paged_close_queue --seed 1``.
      - closed-page queue under a slow write channel
+   * - ``paged_take_queue_full``
+     - paged build. Every partition of 4 to 32 fills its first 4 KB page round robin with 16-byte tuples and opens its second page with one more tuple. An 8 KB page between the first and the second pages holds that last round of lines back in flush until the test discards it, so the lines take their second pages one a cycle and the page counts queue behind each other. The chains, headers and directory of every job must pass ``lhj::check_paged``.
+     - take queue full (``TakeQueueFull_C``)
+   * - ``paged_take_walk``
+     - as ``paged_take_queue_full`` with 64-byte tuples and WREADY high with a probability of 0.25. The held lines keep flush full, so the headers of their closed pages wait in meta, and the directory walk starts while the last page counts are read and written. A directory read that does not wait for them reads a stale count or leaves a wrong one, which the directory check finds.
+     - directory read held by a page count (``DirectoryHeld_C``), known failure
+   * - ``paged_abort_takes``
+     - paged build. The job of ``paged_take_queue_full`` at 8 partitions, with ``ABORT`` presented 0 to 24 cycles after the register write that follows the discard releasing the held round, one job per offset. Its handshake falls 6 to 30 cycles after that of the discard. Each job must complete ``ABORTED`` with a count of zero, write only inside the pages it took and its directory, and leave ``PAGE_COUNT`` between its first pages and all its pages taken. The same job then runs clean after every abort.
+     - clear with takes queued (``ClearWithTakes_C``)
+
+``paged_take_walk`` fails on the block because the simulation assertion
+``ClosedBeforeWalk_A`` of ``lhj_meta_page``, which requires every closed-page
+header to be written before the directory walk starts, fires when the walk
+starts. With the assertions left out the written memory matches the model, and
+a copy whose directory read does not wait for the page counts fails the
+directory check. The cover points of the last column are those of the
+simulation binding of ``formal/lhj_hist_page_props.sv``. They lie outside
+``rtl/``, so ``make coverage`` does not count them.
 
 Constrained-random regression
 -----------------------------
