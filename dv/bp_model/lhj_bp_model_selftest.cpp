@@ -11,6 +11,7 @@
 
 #include "lhj_bp_image.h"
 #include "lhj_bp_model.h"
+#include "lhj_selftest.h"
 
 namespace {
 
@@ -23,12 +24,7 @@ constexpr uint64_t kTop = uint64_t(1) << 48;
 constexpr uint64_t kBuildAddr = 0x100000;
 constexpr uint64_t kProbeAddr = 0x2000000;
 
-struct Context {
-  std::vector<std::string> failures;
-  void check(bool condition, const std::string& what) {
-    if (!condition) failures.push_back(what);
-  }
-};
+using lhj_selftest::Context;
 
 Job base_job() {
   Job job;
@@ -841,7 +837,7 @@ void large_job(Context& t) {
 }  // namespace
 
 int main() {
-  const std::vector<std::pair<const char*, std::function<void(Context&)>>> tests = {
+  const std::vector<lhj_selftest::Case> tests = {
       {"descriptor words", descriptor_words},
       {"sizes and regions", sizes_and_regions},
       {"validation codes", validation_codes},
@@ -864,20 +860,5 @@ int main() {
       {"large job", large_job},
   };
 
-  unsigned passed = 0, failed = 0;
-  for (const auto& test : tests) {
-    Context context;
-    test.second(context);
-    if (context.failures.empty()) {
-      ++passed;
-      std::printf("pass %s\n", test.first);
-    } else {
-      ++failed;
-      std::printf("FAIL %s\n", test.first);
-      for (const std::string& what : context.failures) std::printf("  failed check: %s\n", what.c_str());
-    }
-    std::fflush(stdout);
-  }
-  std::printf("%u passed, %u failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return lhj_selftest::run(tests);
 }

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "lhj_model.h"
+#include "lhj_selftest.h"
 #include "lhj_stim.h"
 
 namespace {
@@ -19,12 +20,7 @@ using lhj::SparseMemory;
 
 constexpr uint64_t kTop = lhj::kAddressLimit;
 
-struct Context {
-  std::vector<std::string> failures;
-  void check(bool condition, const std::string& what) {
-    if (!condition) failures.push_back(what);
-  }
-};
+using lhj_selftest::Context;
 
 Job base_job() {
   Job job;
@@ -963,7 +959,7 @@ void large_job_speed(Context& t) {
 }  // namespace
 
 int main() {
-  const std::vector<std::pair<const char*, std::function<void(Context&)>>> tests = {
+  const std::vector<lhj_selftest::Case> tests = {
       {"five tuples, two partitions", five_tuples_two_partitions},
       {"key width and shift", key_width_and_shift},
       {"partition formula", partition_formula},
@@ -989,20 +985,5 @@ int main() {
       {"large job speed", large_job_speed},
   };
 
-  unsigned passed = 0, failed = 0;
-  for (const auto& test : tests) {
-    Context context;
-    test.second(context);
-    if (context.failures.empty()) {
-      ++passed;
-      std::printf("pass %s\n", test.first);
-    } else {
-      ++failed;
-      std::printf("FAIL %s\n", test.first);
-      for (const std::string& what : context.failures) std::printf("  failed check: %s\n", what.c_str());
-    }
-    std::fflush(stdout);
-  }
-  std::printf("%u passed, %u failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return lhj_selftest::run(tests);
 }
