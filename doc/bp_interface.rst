@@ -153,9 +153,14 @@ bits are set by the block and cleared by writing one.
    * - 2
      - a submit was dropped because the descriptor ring was full
 
-``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so it follows a
-change of either register one cycle later. When the block sets an event bit in
-the same cycle as software clears it, the bit stays set.
+The block sets an event bit in the cycle of its event, for bits 0 and 1 the
+cycle in which the completion is posted, and the bit reads one from the next
+cycle. A write of one to an ``EVENTS`` bit acts in the cycle after its
+handshake, so the bit reads zero from the second cycle after the handshake.
+When the block sets an event bit in the cycle in which a clear acts, the bit
+stays set. ``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so
+it follows a change of either register one cycle later, and it rises two cycles
+after the post of a completion that sets an enabled bit.
 
 Descriptor
 ----------
@@ -266,7 +271,8 @@ from taking further descriptors, and a job already taken runs to its completion.
 The engine takes a descriptor in a cycle in which ``ENABLE`` is set, the ring
 holds a descriptor, the completion queue has room and no sweep is running. The
 job is running, and ``STATUS`` bit 0 is set, from the next cycle to the cycle
-its completion is posted.
+its completion is posted. The earliest take of the next descriptor is in the
+cycle after that post.
 
 Writing one to ``CONTROL.ABORT`` ends the running job through the same path as
 an error response. The abort is registered before it reaches the read and write
@@ -389,7 +395,7 @@ When a job ends, one record is placed in the 64-entry completion queue:
    * - status
      - 0x00 ``OK``, a validation code, 0x10 ``READ_ERROR``, 0x11 ``WRITE_ERROR``, 0x12 ``ABORTED``, 0x13 ``CHAIN_ERROR`` or 0x14 ``OUTPUT_FULL``
    * - rounds
-     - the number of rounds the job started, zero for a validation failure or an empty side
+     - the number of rounds the job started, zero for a validation failure or an empty side. A round counts as started when its build phase starts, so a job aborted in its fetch, its validation or a sweep before its first round reports zero
    * - result count
      - the number of records for ``OK`` and ``OUTPUT_FULL``, zero otherwise
 
@@ -518,8 +524,12 @@ first cycle after ``rst_ni`` rises, and it waits for the ready outputs.
 
 After every reset the engine sweeps its head table, so that nothing written
 before the reset, or left in the RAM at power-up, is taken for part of a later
-job. ``STATUS`` bit 1 is set while the sweep runs, which takes about 2,100
-cycles, and no descriptor is taken until it has ended. Registers can be read and
+job. ``STATUS`` bit 1 is set while the sweep runs, and no descriptor is taken until
+it has ended. The sweep clears one row of every bank in each cycle, 2,048 rows
+in all, and ends at a fixed time: counting the first rising edge of
+``clk_i`` after ``rst_ni`` rises as edge 1, a ``STATUS`` read whose handshake is
+at edge 2,051 or later returns bit 1 clear, and one at an earlier edge
+returns it set. Registers can be read and
 written, and descriptors submitted, during the sweep. The engine also sweeps
 between two rounds or jobs once it has used ``TABLE_NUMBERS`` table numbers (one
 per round), which changes only the timing.
@@ -538,7 +548,9 @@ Where requests meet
      - both take effect, and the count is unchanged when the queue was not empty
    * - ``CPL_POP`` on an empty queue
      - no effect
-   * - a W1C write to ``EVENTS`` in the cycle the block sets the same bit
+   * - ``CPL_POP`` acting in the cycle a completion is posted into an empty queue
+     - the pop has no effect, and the posted record is the head
+   * - a W1C write to ``EVENTS`` acting in the cycle the block sets the same bit, one cycle after its handshake
      - the bit stays set
    * - an AXI4-Lite read and write in the same cycle
      - both proceed in a free order, so a read of the register being written returns its old or its new value
@@ -563,6 +575,6 @@ Where requests meet
    * - ``ABORT`` while the job is in its fetch or validation
      - ``ABORTED`` is posted without any memory access, unless the descriptor fails validation, in which case its validation code is posted
    * - ``ABORT`` during the sweep between rounds
-     - ``ABORTED`` is posted, no later than the end of the sweep, and the next job starts only after a whole sweep
+     - the sweep runs to its end, and ``ABORTED`` is then posted with the rounds already started, so the next job finds the whole table swept
    * - ``ENABLE`` cleared in the cycle the engine takes a descriptor, or in the cycle before it
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
