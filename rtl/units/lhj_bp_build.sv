@@ -402,7 +402,10 @@ module lhj_bp_build
   `LHJ_ASSERT(NodesWithinCapacity_A, node_count_q <= node_capacity(size_q))
   `LHJ_ASSERT(OneNodeWrite_A, $onehot0(node_write_valid_o))
   `LHJ_ASSERT(OneLinkWrite_A, $onehot0(link_write_valid_o))
-  `LHJ_ASSERT_HANDSHAKE(BeatHeld_A, beat_valid_i && !abort_i, beat_ready_o, beat_i)
+  // The read manager may drop its stream in the cycle its error reaches the
+  // abort, so a held beat only has to stay until then.
+  `LHJ_ASSERT(BeatHeld_A,
+              beat_valid_i && !beat_ready_o && !abort_i |=> abort_i || (beat_valid_i && $stable(beat_i)))
   `LHJ_ASSERT_KNOWN(BeatValidKnown_A, 1'b1, beat_valid_i)
   `LHJ_ASSERT_KNOWN(HeldBeatKnown_A, held_valid_q, {held_q.lane_valid, held_q.tuple_start})
   `LHJ_COVER(SameBucketInBeat_C, advance && (inner_valid != '0))
