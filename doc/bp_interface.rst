@@ -153,14 +153,19 @@ bits are set by the block and cleared by writing one.
    * - 2
      - a submit was dropped because the descriptor ring was full
 
-The block sets an event bit in the cycle of its event, for bits 0 and 1 the
-cycle in which the completion is posted, and the bit reads one from the next
-cycle. A write of one to an ``EVENTS`` bit acts in the cycle after its
-handshake, so the bit reads zero from the second cycle after the handshake.
-When the block sets an event bit in the cycle in which a clear acts, the bit
-stays set. ``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so
-it follows a change of either register one cycle later, and it rises two cycles
-after the post of a completion that sets an enabled bit.
+``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so it follows a
+change of either register one cycle later, and it rises two cycles after the
+post of a completion that sets an enabled bit. A write of one to an ``EVENTS``
+bit acts in the cycle after its handshake, and when the block sets the same bit
+in that cycle, the bit stays set.
+
+A register read takes its value after its handshake, so a read sees a change
+up to two cycles before the change shows at ``irq_o``. For a completion posted
+in cycle P, an ``EVENTS`` read whose handshake is in cycle P - 1 or later returns
+the bits of that post, and a ``STATUS`` read whose handshake is in cycle P
+returns bit 0 clear unless a later job has been taken. For a clear of ``EVENTS``
+with its handshake in cycle H, a read whose handshake is in cycle H + 1 or later
+returns the bit clear, and ``irq_o`` falls in cycle H + 3.
 
 Descriptor
 ----------
@@ -528,7 +533,7 @@ job. ``STATUS`` bit 1 is set while the sweep runs, and no descriptor is taken un
 it has ended. The sweep clears one row of every bank in each cycle, 2,048 rows
 in all, and ends at a fixed time: counting the first rising edge of
 ``clk_i`` after ``rst_ni`` rises as edge 1, a ``STATUS`` read whose handshake is
-at edge 2,051 or later returns bit 1 clear, and one at an earlier edge
+at edge 2,052 or later returns bit 1 clear, and one at an earlier edge
 returns it set. Registers can be read and
 written, and descriptors submitted, during the sweep. The engine also sweeps
 between two rounds or jobs once it has used ``TABLE_NUMBERS`` table numbers (one
