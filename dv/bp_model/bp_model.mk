@@ -3,7 +3,7 @@
 BP_MODEL_BUILD_DIR ?= build/bp_model
 BP_MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model
 BP_MODEL_SOURCES := dv/bp_model/lhj_bp_model.cpp
-BP_MODEL_HEADERS := $(wildcard dv/bp_model/*.h) dv/model/lhj_selftest.h
+BP_MODEL_HEADERS := $(wildcard dv/bp_model/*.h) dv/model/lhj_selftest.h dv/model/lhj_dump.h
 
 .PHONY: bp-model
 bp-model: $(BP_MODEL_BUILD_DIR)/lhj_bp_model_selftest $(BP_MODEL_BUILD_DIR)/lhj_bp_model_dump

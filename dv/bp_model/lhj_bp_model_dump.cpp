@@ -1,16 +1,15 @@
 // Build-and-probe model dump tool
 
 #include <algorithm>
-#include <cerrno>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "lhj_bp_image.h"
+#include "lhj_dump.h"
 #include "lhj_bp_model.h"
 
 namespace {
@@ -64,123 +63,94 @@ class Random {
   uint64_t state_;
 };
 
-void usage() {
-  std::fprintf(stderr,
-               "usage: lhj_bp_model_dump --dir FOLDER [--seed N] [--build-count N] [--probe-count M]\n"
-               "         [--build-code 0..7] [--probe-code 0..7] [--key-bits 32|64] [--mode radix|hash]\n"
-               "         [--bits N] [--shift N] [--hash-const N] [--key-shift N]\n"
-               "         [--build-keys N] [--probe-keys N] [--dist uniform|zipf|hot] [--zipf-s S] [--hot-percent N]\n"
-               "         [--build-chain] [--probe-chain] [--page-code 0..4|random] [--random-fill]\n"
-               "         [--build-offset N] [--probe-offset N] [--capacity N] [--ovf-length N]\n"
-               "         [--chain-fault none|last-early|zero-count|unaligned]\n");
-}
+const char kUsage[] =
+    "usage: lhj_bp_model_dump --dir FOLDER [--seed N] [--build-count N] [--probe-count M]\n"
+    "         [--build-code 0..7] [--probe-code 0..7] [--key-bits 32|64] [--mode radix|hash]\n"
+    "         [--bits N] [--shift N] [--hash-const N] [--key-shift N]\n"
+    "         [--build-keys N] [--probe-keys N] [--dist uniform|zipf|hot] [--zipf-s S] [--hot-percent N]\n"
+    "         [--build-chain] [--probe-chain] [--page-code 0..4|random] [--random-fill]\n"
+    "         [--build-offset N] [--probe-offset N] [--capacity N] [--ovf-length N]\n"
+    "         [--chain-fault none|last-early|zero-count|unaligned]\n";
 
-bool parse_number(const char* text, uint64_t* value) {
-  char* end = nullptr;
-  errno = 0;
-  *value = std::strtoull(text, &end, 0);
-  return errno == 0 && end != text && *end == '\0';
-}
+// Take one flag and its value
+bool take_flag(Options& options, const std::string& flag, const char* text) {
+  lhj_bp::Job& job = options.job;
 
-bool parse_options(int argc, char** argv, Options* options) {
-  lhj_bp::Job& job = options->job;
-  for (int i = 1; i < argc; ++i) {
-    const std::string flag = argv[i];
-
-    // Take the switches
-    if (flag == "--help") return false;
-    if (flag == "--build-chain" || flag == "--probe-chain") {
-      (flag == "--build-chain" ? job.build_chain : job.probe_chain) = true;
-      continue;
-    }
-    if (flag == "--random-fill") {
-      options->build.random_fill = options->probe.random_fill = true;
-      continue;
-    }
-    if (i + 1 >= argc) {
-      std::fprintf(stderr, "missing value for %s\n", flag.c_str());
-      return false;
-    }
-    const char* text = argv[++i];
-    const std::string word = text;
-
-    // Take the flags with words or reals
-    if (flag == "--dir") {
-      options->folder = word;
-      continue;
-    }
-    if (flag == "--mode") {
-      if (word != "radix" && word != "hash") return false;
-      job.hash_mode = word == "hash";
-      continue;
-    }
-    if (flag == "--dist") {
-      Dist dist;
-      if (word == "uniform") dist = Dist::Uniform;
-      else if (word == "zipf") dist = Dist::Zipf;
-      else if (word == "hot") dist = Dist::Hot;
-      else return false;
-      options->build.dist = options->probe.dist = dist;
-      continue;
-    }
-    if (flag == "--zipf-s") {
-      char* end = nullptr;
-      options->build.zipf_s = options->probe.zipf_s = std::strtod(text, &end);
-      if (end == text || *end != '\0') return false;
-      continue;
-    }
-    if (flag == "--page-code" && word == "random") {
-      options->build.random_codes = options->probe.random_codes = true;
-      continue;
-    }
-    if (flag == "--chain-fault") {
-      if (word == "none") options->fault = ChainFault::None;
-      else if (word == "last-early") options->fault = ChainFault::LastEarly;
-      else if (word == "zero-count") options->fault = ChainFault::ZeroCount;
-      else if (word == "unaligned") options->fault = ChainFault::Unaligned;
-      else return false;
-      continue;
-    }
-
-    // Take the numeric flags
-    uint64_t value = 0;
-    if (!parse_number(text, &value)) {
-      std::fprintf(stderr, "bad number for %s: %s\n", flag.c_str(), text);
-      return false;
-    }
-    if (flag == "--seed") options->seed = value;
-    else if (flag == "--build-count") job.build_count = uint32_t(value);
-    else if (flag == "--probe-count") job.probe_count = uint32_t(value);
-    else if (flag == "--build-code") job.build_code = unsigned(value);
-    else if (flag == "--probe-code") job.probe_code = unsigned(value);
-    else if (flag == "--key-bits") {
-      if (value != 32 && value != 64) return false;
-      job.key64 = value == 64;
-    }
-    else if (flag == "--bits") job.bits = unsigned(value);
-    else if (flag == "--shift") job.shift = unsigned(value);
-    else if (flag == "--hash-const") job.hash_const = value;
-    else if (flag == "--key-shift") options->key_shift = unsigned(value);
-    else if (flag == "--build-keys") options->build.keys = value;
-    else if (flag == "--probe-keys") options->probe.keys = value;
-    else if (flag == "--hot-percent") options->build.hot_percent = options->probe.hot_percent = unsigned(value);
-    else if (flag == "--page-code") options->build.page_code = options->probe.page_code = unsigned(value);
-    else if (flag == "--build-offset") options->build.offset = value;
-    else if (flag == "--probe-offset") options->probe.offset = value;
-    else if (flag == "--capacity") {
-      job.out_capacity = value;
-      options->ample_capacity = false;
-    }
-    else if (flag == "--ovf-length") {
-      job.ovf_length = value;
-      options->ample_overflow = false;
-    }
-    else {
-      std::fprintf(stderr, "unknown flag %s\n", flag.c_str());
-      return false;
-    }
+  // Take the switches
+  if (flag == "--build-chain" || flag == "--probe-chain") {
+    (flag == "--build-chain" ? job.build_chain : job.probe_chain) = true;
+    return true;
   }
-  return !options->folder.empty();
+  if (flag == "--random-fill") {
+    options.build.random_fill = options.probe.random_fill = true;
+    return true;
+  }
+  const std::string word = text;
+
+  // Take the flags with words or reals
+  if (flag == "--mode") {
+    job.hash_mode = word == "hash";
+    return word == "radix" || word == "hash";
+  }
+  if (flag == "--dist") {
+    Dist dist;
+    if (word == "uniform") dist = Dist::Uniform;
+    else if (word == "zipf") dist = Dist::Zipf;
+    else if (word == "hot") dist = Dist::Hot;
+    else return false;
+    options.build.dist = options.probe.dist = dist;
+    return true;
+  }
+  if (flag == "--zipf-s") {
+    if (!lhj_dump::parse_real(text, &options.build.zipf_s)) return false;
+    options.probe.zipf_s = options.build.zipf_s;
+    return true;
+  }
+  if (flag == "--page-code" && word == "random") {
+    options.build.random_codes = options.probe.random_codes = true;
+    return true;
+  }
+  if (flag == "--chain-fault") {
+    if (word == "none") options.fault = ChainFault::None;
+    else if (word == "last-early") options.fault = ChainFault::LastEarly;
+    else if (word == "zero-count") options.fault = ChainFault::ZeroCount;
+    else if (word == "unaligned") options.fault = ChainFault::Unaligned;
+    else return false;
+    return true;
+  }
+
+  // Take the numeric flags
+  uint64_t value = 0;
+  if (!lhj_dump::parse_number(text, &value)) return false;
+  if (flag == "--seed") options.seed = value;
+  else if (flag == "--build-count") job.build_count = uint32_t(value);
+  else if (flag == "--probe-count") job.probe_count = uint32_t(value);
+  else if (flag == "--build-code") job.build_code = unsigned(value);
+  else if (flag == "--probe-code") job.probe_code = unsigned(value);
+  else if (flag == "--key-bits") {
+    if (value != 32 && value != 64) return false;
+    job.key64 = value == 64;
+  }
+  else if (flag == "--bits") job.bits = unsigned(value);
+  else if (flag == "--shift") job.shift = unsigned(value);
+  else if (flag == "--hash-const") job.hash_const = value;
+  else if (flag == "--key-shift") options.key_shift = unsigned(value);
+  else if (flag == "--build-keys") options.build.keys = value;
+  else if (flag == "--probe-keys") options.probe.keys = value;
+  else if (flag == "--hot-percent") options.build.hot_percent = options.probe.hot_percent = unsigned(value);
+  else if (flag == "--page-code") options.build.page_code = options.probe.page_code = unsigned(value);
+  else if (flag == "--build-offset") options.build.offset = value;
+  else if (flag == "--probe-offset") options.probe.offset = value;
+  else if (flag == "--capacity") {
+    job.out_capacity = value;
+    options.ample_capacity = false;
+  }
+  else if (flag == "--ovf-length") {
+    job.ovf_length = value;
+    options.ample_overflow = false;
+  }
+  else return false;
+  return true;
 }
 
 // Draw key values, then lay out key, side, index and random bytes
@@ -279,22 +249,6 @@ uint64_t place_chain(lhj_bp::Image& image, uint64_t base, const Side& side, cons
   return pages.empty() ? base : pages[0].addr;
 }
 
-bool write_file(const std::string& path, const Bytes& bytes) {
-  FILE* file = std::fopen(path.c_str(), "wb");
-  if (!file) {
-    std::fprintf(stderr, "cannot open %s: %s\n", path.c_str(), std::strerror(errno));
-    return false;
-  }
-  bool ok = bytes.empty() || std::fwrite(bytes.data(), 1, bytes.size(), file) == bytes.size();
-  ok = std::fclose(file) == 0 && ok;
-  if (!ok) std::fprintf(stderr, "cannot write %s\n", path.c_str());
-  return ok;
-}
-
-void append_le(Bytes& bytes, uint64_t value, unsigned width) {
-  for (unsigned i = 0; i < width; ++i) bytes.push_back(uint8_t(value >> (8 * i)));
-}
-
 Bytes flatten(const std::vector<Bytes>& list) {
   Bytes bytes;
   for (const Bytes& item : list) bytes.insert(bytes.end(), item.begin(), item.end());
@@ -308,10 +262,9 @@ int main(int argc, char** argv) {
   options.job.bits = 8;
   options.job.build_count = 1000;
   options.job.probe_count = 1000;
-  if (!parse_options(argc, argv, &options)) {
-    usage();
-    return argc == 2 && std::string(argv[1]) == "--help" ? 0 : 2;
-  }
+  const auto take = [&](const std::string& flag, const char* text) { return take_flag(options, flag, text); };
+  if (!lhj_dump::parse_flags(argc, argv, {"--build-chain", "--probe-chain", "--random-fill"}, &options.folder, take))
+    return lhj_dump::usage_exit(argc, argv, kUsage);
   lhj_bp::Job& job = options.job;
   Random random(options.seed);
 
@@ -352,29 +305,27 @@ int main(int argc, char** argv) {
 
   // Encode the memory image as runs of 4 KB blocks
   Bytes runs;
-  for (const auto& block : image.blocks()) {
-    append_le(runs, block.first, 8);
-    append_le(runs, block.second->size(), 8);
-    runs.insert(runs.end(), block.second->begin(), block.second->end());
-  }
+  for (const auto& block : image.blocks())
+    lhj_dump::append_run(runs, block.first, block.second->data(), block.second->size());
 
   // Write the files
-  const std::string& dir = options.folder;
   Bytes words;
-  for (uint32_t word : job.descriptor()) append_le(words, word, 4);
+  for (uint32_t word : job.descriptor()) lhj_dump::append_le(words, word, 4);
   std::string text = "status " + std::to_string(outcome.status) + "\nrounds " + std::to_string(outcome.rounds) +
                      "\ncount " + std::to_string(outcome.count) + "\nround_counts";
   for (uint64_t count : outcome.round_counts) text += " " + std::to_string(count);
   text += "\ndeferred";
   for (const auto& list : outcome.deferred) text += " " + std::to_string(list.size());
   text += "\n";
-  bool ok = write_file(dir + "/descriptor.bin", words) && write_file(dir + "/build.bin", flatten(build)) &&
-            write_file(dir + "/probe.bin", flatten(probe)) && write_file(dir + "/image.bin", runs) &&
-            write_file(dir + "/outcome.txt", Bytes(text.begin(), text.end())) &&
-            write_file(dir + "/records.bin", flatten(outcome.records));
-  for (size_t round = 0; ok && round < outcome.deferred.size(); ++round)
-    ok = write_file(dir + "/deferred_" + std::to_string(round) + ".bin", flatten(outcome.deferred[round]));
-  if (!ok) return 1;
+  std::vector<std::pair<std::string, Bytes>> files = {{"descriptor.bin", words},
+                                                      {"build.bin", flatten(build)},
+                                                      {"probe.bin", flatten(probe)},
+                                                      {"image.bin", runs},
+                                                      {"outcome.txt", lhj_dump::text_bytes(text)},
+                                                      {"records.bin", flatten(outcome.records)}};
+  for (size_t round = 0; round < outcome.deferred.size(); ++round)
+    files.push_back({"deferred_" + std::to_string(round) + ".bin", flatten(outcome.deferred[round])});
+  if (!lhj_dump::write_files(options.folder, files)) return 1;
 
   std::printf("%s model %.3f s\n", lhj_bp::summary(outcome).c_str(), seconds);
   return 0;

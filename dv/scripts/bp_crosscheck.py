@@ -21,13 +21,12 @@ formed with a stable argsort and searchsorted on the keys, and the rounds are
 replayed from the deferral rule with NumPy arrays. Every file must agree.
 """
 
-import argparse
 import os
-import shutil
-import subprocess
 import sys
 
 import numpy as np
+
+import model_crosscheck
 
 ADDRESS_LIMIT = 1 << 48
 NODE_STORE_BYTES = 262144
@@ -35,8 +34,6 @@ PAGE_ALIGN = 4096
 STATUS_OK = 0x00
 STATUS_CHAIN_ERROR = 0x13
 STATUS_OUTPUT_FULL = 0x14
-
-REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCES = ["lhj_bp_model.cpp", "lhj_bp_model_dump.cpp"]
 
 
@@ -103,14 +100,10 @@ def validate(job):
 class Image:
     def __init__(self, data):
         self.blocks = {}
-        offset = 0
-        while offset < len(data):
-            addr, size = np.frombuffer(data, dtype="<u8", count=2, offset=offset)
-            addr, size = int(addr), int(size)
-            if addr % 4096 or size != 4096:
-                raise ValueError(f"image run at {addr:#x} of {size} bytes is not one 4 KB block")
-            self.blocks[addr] = np.frombuffer(data, dtype=np.uint8, count=size, offset=offset + 16)
-            offset += 16 + size
+        for addr, chunk in model_crosscheck.read_runs(data):
+            if addr % 4096 or len(chunk) != 4096:
+                raise ValueError(f"image run at {addr:#x} of {len(chunk)} bytes is not one 4 KB block")
+            self.blocks[addr] = np.frombuffer(chunk, dtype=np.uint8)
         self.zero = np.zeros(4096, dtype=np.uint8)
 
     def read(self, addr, size):
@@ -277,16 +270,6 @@ def read_outcome(folder):
     return fields
 
 
-def command_flags(options):
-    words = []
-    for name, value in options.items():
-        if value is True:
-            words.append("--" + name.replace("_", "-"))
-        else:
-            words += ["--" + name.replace("_", "-"), str(value)]
-    return words
-
-
 def descriptor_problems(job, options):
     """Compare the decoded descriptor with the options given to the dump."""
     wanted = dict(n=options["build_count"], m=options["probe_count"], build_code=options.get("build_code", 0),
@@ -303,13 +286,7 @@ def descriptor_problems(job, options):
 
 
 def compare_case(dump, folder, options):
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-    result = subprocess.run([dump, "--dir", folder] + command_flags(options), capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError("model dump failed: " + (result.stderr.strip() or result.stdout.strip()))
-    note = result.stdout.strip()
+    note = model_crosscheck.run_dump(dump, folder, options)
 
     job, expected = expected_outcome(folder)
     model = read_outcome(folder)
@@ -413,45 +390,6 @@ def cases():
     ]
 
 
-def build_dump(folder):
-    os.makedirs(folder, exist_ok=True)
-    target = os.path.join(folder, "lhj_bp_model_dump")
-    sources = [os.path.join(REPO, "dv", "bp_model", name) for name in SOURCES]
-    command = ["g++", "-std=c++17", "-O2", "-Wall", "-Wextra", "-o", target] + sources
-    print("building " + target, flush=True)
-    subprocess.run(command, check=True)
-    return target
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--model-dump", help="lhj_bp_model_dump executable (built from the sources when omitted)")
-    parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "bp_model"),
-                        help="folder for the executable and the case folders")
-    args = parser.parse_args()
-
-    dump = args.model_dump or build_dump(args.build_dir)
-    if not os.access(dump, os.X_OK):
-        print(f"model dump {dump} is not an executable file")
-        print("0 passed, 1 failed")
-        return 1
-
-    passed = failed = 0
-    for index, (name, options) in enumerate(cases()):
-        folder = os.path.join(args.build_dir, "crosscheck", f"case{index:02d}")
-        try:
-            problems, note = compare_case(dump, folder, options)
-        except (OSError, RuntimeError, ValueError) as error:
-            problems, note = [str(error)], ""
-        if problems:
-            failed += 1
-            print(f"FAIL {name}: " + "; ".join(problems), flush=True)
-        else:
-            passed += 1
-            print(f"pass {name}: {note}", flush=True)
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(model_crosscheck.main(__doc__.splitlines()[0], "lhj_bp_model_dump", "bp_model", SOURCES, cases(),
+                                   compare_case))

@@ -18,23 +18,20 @@ The same input is regenerated here from the seed, partitioned with NumPy and
 ordered with a stable argsort, and every file must match byte for byte.
 """
 
-import argparse
 import math
 import os
-import subprocess
 import sys
-import tempfile
 from itertools import accumulate
 
 import numpy as np
+
+import model_crosscheck
 
 GOLDEN = np.uint64(0x9E3779B97F4A7C15)
 MIX1 = np.uint64(0xBF58476D1CE4E5B9)
 MIX2 = np.uint64(0x94D049BB133111EB)
 ADDRESS_LIMIT = 1 << 48
 STATUS_OK = 0x00
-
-REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCES = ["lhj_model.cpp", "lhj_stim.cpp", "lhj_model_dump.cpp"]
 
 
@@ -186,66 +183,35 @@ def spans(runs):
     return [(hex(addr), len(data)) for addr, data in runs]
 
 
-def read_runs(data):
-    runs = []
-    offset = 0
-    while offset < len(data):
-        if offset + 16 > len(data):
-            raise ValueError("truncated run header in bytes.bin")
-        addr = int.from_bytes(data[offset:offset + 8], "little")
-        size = int.from_bytes(data[offset + 8:offset + 16], "little")
-        chunk = data[offset + 16:offset + 16 + size]
-        if len(chunk) != size:
-            raise ValueError("truncated run data in bytes.bin")
-        runs.append((addr, chunk))
-        offset += 16 + size
-    return runs
-
-
-def run_model(dump, job, folder):
-    command = [dump, "--dir", folder]
-    for flag in ("seed", "length", "tuple_code", "key_bits", "mode", "bits", "shift", "hash_const",
-                 "in_addr", "out_addr", "meta_addr", "bits_max", "dist", "zipf_s", "zipf_n", "single_key"):
-        value = job[flag]
-        text = repr(value) if isinstance(value, float) else hex(value) if isinstance(value, int) else value
-        command += ["--" + flag.replace("_", "-"), text]
-    if job["shift_ranks"]:
-        command.append("--shift-ranks")
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError("model dump failed: " + (result.stderr.strip() or result.stdout.strip()))
-
-
-def compare_case(dump, job):
+def compare_case(dump, folder, job):
     status, count, partitions, files, runs = expected_files(job)
-    with tempfile.TemporaryDirectory() as folder:
-        run_model(dump, job, folder)
-        problems = []
+    note = model_crosscheck.run_dump(dump, folder, job)
+    problems = []
 
-        # Compare the summary
-        summary = {}
-        with open(os.path.join(folder, "summary.txt")) as handle:
-            for line in handle:
-                name, value = line.split()
-                summary[name] = int(value)
-        for name, value in (("status", status), ("count", count), ("partitions", partitions)):
-            if summary.get(name) != value:
-                problems.append(f"{name} {summary.get(name)} != {value}")
+    # Compare the summary
+    summary = {}
+    with open(os.path.join(folder, "summary.txt")) as handle:
+        for line in handle:
+            name, value = line.split()
+            summary[name] = int(value)
+    for name, value in (("status", status), ("count", count), ("partitions", partitions)):
+        if summary.get(name) != value:
+            problems.append(f"{name} {summary.get(name)} != {value}")
 
-        # Compare the raw files
-        for name, data in files.items():
-            with open(os.path.join(folder, name), "rb") as handle:
-                model = handle.read()
-            if model != data:
-                where = next((i for i, (a, b) in enumerate(zip(model, data)) if a != b), min(len(model), len(data)))
-                problems.append(f"{name} differs at byte {where} (model {len(model)} bytes, numpy {len(data)})")
+    # Compare the raw files
+    for name, data in files.items():
+        with open(os.path.join(folder, name), "rb") as handle:
+            model = handle.read()
+        if model != data:
+            where = next((i for i, (a, b) in enumerate(zip(model, data)) if a != b), min(len(model), len(data)))
+            problems.append(f"{name} differs at byte {where} (model {len(model)} bytes, numpy {len(data)})")
 
-        # Compare the written byte set
-        with open(os.path.join(folder, "bytes.bin"), "rb") as handle:
-            model_runs = merge_runs(read_runs(handle.read()))
-        if model_runs != runs:
-            problems.append(f"byte map {spans(model_runs)[:4]} != {spans(runs)[:4]}")
-    return problems
+    # Compare the written byte set
+    with open(os.path.join(folder, "bytes.bin"), "rb") as handle:
+        model_runs = merge_runs(model_crosscheck.read_runs(handle.read()))
+    if model_runs != runs:
+        problems.append(f"byte map {spans(model_runs)[:4]} != {spans(runs)[:4]}")
+    return problems, note
 
 
 # Case list
@@ -296,44 +262,6 @@ def cases():
     ]
 
 
-def build_dump(folder):
-    os.makedirs(folder, exist_ok=True)
-    target = os.path.join(folder, "lhj_model_dump")
-    sources = [os.path.join(REPO, "dv", "model", name) for name in SOURCES]
-    command = ["g++", "-std=c++17", "-O2", "-Wall", "-Wextra", "-o", target] + sources
-    print("building " + target, flush=True)
-    subprocess.run(command, check=True)
-    return target
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--model-dump", help="lhj_model_dump executable (built from the sources when omitted)")
-    parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "model"),
-                        help="folder for the executable built when --model-dump is omitted")
-    args = parser.parse_args()
-
-    dump = args.model_dump or build_dump(args.build_dir)
-    if not os.access(dump, os.X_OK):
-        print(f"model dump {dump} is not an executable file")
-        print("0 passed, 1 failed")
-        return 1
-
-    passed = failed = 0
-    for name, job in cases():
-        try:
-            problems = compare_case(dump, job)
-        except (OSError, RuntimeError, ValueError) as error:
-            problems = [str(error)]
-        if problems:
-            failed += 1
-            print(f"FAIL {name}: " + "; ".join(problems), flush=True)
-        else:
-            passed += 1
-            print(f"pass {name}", flush=True)
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(model_crosscheck.main(__doc__.splitlines()[0], "lhj_model_dump", "model", SOURCES, cases(),
+                                   compare_case))
