@@ -8,6 +8,7 @@ BP_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' $(BP_FILELIST) 2>/d
 -include dv/bp_model/bp_model.mk
 -include $(wildcard dv/bp_*_tb/*.mk)
 -include dv/bp_tb/bp_tb.mk
+include dv/system/system.mk
 
 # Unit testbenches, each with its binary and list
 BP_UNIT_BENCHES := rd build probe emit wr ctrl
@@ -59,11 +60,15 @@ test-bp:
 	echo "test: engine sweep list on $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_sweep_tests.txt \
 	  --log-dir build/test/bp_sweep --jobs $(JOBS) 2>&1 | tee build/test/bp_sweep.log || status=1; \
+	echo "test: engine random regression on $(BP_TB_BUILD_DIR)/lhj_bp_tb"; \
+	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_random_tests.txt \
+	  --log-dir build/test/bp_random --jobs $(JOBS) 2>&1 | tee build/test/bp_random.log || status=1; \
 	echo "test: engine top-level list without random jobs and rates on $(BP_SIM_BINARY)"; \
 	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_BINARY) --list dv/tests/bp_tests.txt --skip-rate \
 	  --filter '$(BP_SIM_FILTER)' --log-dir build/test/bp_sim --jobs $(JOBS) 2>&1 | tee build/test/bp_sim.log || status=1; \
+	$(MAKE) test-system || status=1; \
 	exit $$status
 
 BP_TEST_LOGS := build/test/bp_model.log build/test/bp_crosscheck.log \
   $(foreach unit,$(BP_UNIT_BENCHES),build/test/bp_$(unit).log) \
-  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_sim.log
+  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_random.log build/test/bp_sim.log $(SYSTEM_LOG)

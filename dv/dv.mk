@@ -4,8 +4,9 @@ VERILATOR ?= verilator
 TB_MODEL_DIR ?= dv/model
 TB_BUILD_DIR ?= build/verilator
 
-TB_SOURCES := $(wildcard dv/tb/*.cpp) $(TB_MODEL_DIR)/lhj_model.cpp $(TB_MODEL_DIR)/lhj_stim.cpp
-TB_HEADERS := $(wildcard dv/tb/*.h) $(wildcard $(TB_MODEL_DIR)/*.h) sw/lhj_regs.h
+# The partitioner's side of the system join in dv/system runs on this bench too
+TB_SOURCES := $(wildcard dv/tb/*.cpp) dv/system/system_partition.cpp $(TB_MODEL_DIR)/lhj_model.cpp $(TB_MODEL_DIR)/lhj_stim.cpp
+TB_HEADERS := $(wildcard dv/tb/*.h) $(wildcard $(TB_MODEL_DIR)/*.h) dv/system/system_files.h sw/lhj_regs.h
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) -I$(CURDIR)/sw
 TB_CFLAGS := -std=c++17 $(TB_INCLUDES)
 

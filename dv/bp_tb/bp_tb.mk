@@ -6,9 +6,10 @@ BP_TB_MODEL_DIR := dv/bp_model
 # The engine's bench shares the harness, fabric model, checker and main of dv/tb
 BP_TB_SHARED := dv/tb/harness.cpp dv/tb/hbm_model.cpp dv/tb/protocol_checker.cpp dv/tb/main.cpp \
 	dv/tb/test_registry.cpp $(TB_MODEL_DIR)/lhj_model.cpp $(TB_MODEL_DIR)/lhj_stim.cpp
-BP_TB_SOURCES := $(wildcard dv/bp_tb/*.cpp) $(BP_TB_MODEL_DIR)/lhj_bp_model.cpp $(BP_TB_SHARED)
+BP_TB_SOURCES := $(wildcard dv/bp_tb/*.cpp) dv/system/system_join.cpp $(BP_TB_MODEL_DIR)/lhj_bp_model.cpp \
+	$(BP_TB_SHARED)
 BP_TB_HEADERS := $(wildcard dv/bp_tb/*.h) $(wildcard $(BP_TB_MODEL_DIR)/*.h) $(wildcard dv/tb/*.h) \
-	$(wildcard $(TB_MODEL_DIR)/*.h)
+	$(wildcard $(TB_MODEL_DIR)/*.h) dv/system/system_files.h
 BP_TB_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/lhj_bp.f 2>/dev/null) rtl/common/lhj_assert.svh
 BP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/bp_tb -I$(CURDIR)/dv/tb -I$(CURDIR)/$(BP_TB_MODEL_DIR) \
 	-I$(CURDIR)/$(TB_MODEL_DIR) -I$(CURDIR)/sw
