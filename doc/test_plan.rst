@@ -583,6 +583,61 @@ and two without it on each build, 200 jobs in all. A longer run outside CI is, f
      - the same on the paged build, with random page sizes and ring levels
      - every job field, errors, aborts, resets, paged build
 
+Engine random regression
+------------------------
+
+The engine's top-level testbench runs ``random_mix`` on its Verilator build,
+ten seeds of 25 jobs from ``dv/tests/bp_random_tests.txt``. Each job draws its
+sizes, keys (duplicates, Zipf, one hot key or unique), bucket function,
+layouts, output capacity and fabric, and one event: none, a spoiled
+descriptor, a read or write error on a burst that the job must make, a
+malformed page header, an ``ABORT`` while the job waits for read data, or a
+reset. Every job that is not cut by a reset is checked against the engine's
+reference model by the engine's job checker. The section Random regression of
+the engine testbench document gives the draws and the checks.
+
+System join
+-----------
+
+The system join runs both blocks on the same pair of tables, as software would
+use them. ``make test-system`` (run by ``make test-bp`` and ``make test``) starts
+``dv/system/system_join.py``, which for each case and each partitioner build:
+
+#. generates a build table R and a probe table S with NumPy,
+#. runs ``system_partition`` on the partitioner's Verilator bench of that build,
+   which partitions R and then S with the same partition function, checks both
+   jobs against the partitioner's model, and writes the output arrays with the
+   counts and end offsets, or the pages that each job took with the directory,
+#. runs ``system_join`` on the engine's Verilator bench, which loads that
+   memory, forms every partition pair (dense arrays from the end offsets and
+   counts, or the chains that the directory names, walked and checked against
+   the directory), runs each pair as one job checked against the engine's
+   model, and writes the records of all pairs,
+#. joins R and S whole with NumPy and compares the union of the records as
+   a multiset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tables
+     - Partitioner
+     - Engine
+   * - ``uniform``
+     - R 24,000 16-byte tuples, S 40,000 8-byte tuples, 64-bit keys from 20,000 distinct values, 30% of S missing
+     - multiply-shift, 64 partitions (shift 58), 4 KB pages
+     - radix, 11 bits from bit 1
+   * - ``skewed``
+     - R 40,000 16-byte tuples with 53% in partition 9, S 30,000 8-byte tuples with half in partition 9, 32-bit keys, 15% of S missing
+     - radix, 32 partitions (shift 0), 8 KB pages
+     - radix, 12 bits from bit 5
+
+In ``skewed`` the build side of partition 9 holds about 21,200 tuples, more than
+the 16,384 of C for 16-byte tuples, so that pair runs in two rounds, and the
+case fails if no pair ran two rounds. The script ends with one line per case
+and build and the line ``N passed, N failed`` in ``build/test/system.log``, and
+keeps the files and logs of each run in ``build/system``.
+
 Fabric hooks
 ------------
 

@@ -88,17 +88,12 @@ bool take_flag(Options& options, const std::string& flag, const char* text) {
   const std::string word = text;
 
   // Take the flags with words or reals
-  if (flag == "--mode") {
-    job.hash_mode = word == "hash";
-    return word == "radix" || word == "hash";
-  }
+  if (flag == "--mode") return lhj_dump::choose(word, {{"radix", false}, {"hash", true}}, &job.hash_mode);
   if (flag == "--dist") {
-    Dist dist;
-    if (word == "uniform") dist = Dist::Uniform;
-    else if (word == "zipf") dist = Dist::Zipf;
-    else if (word == "hot") dist = Dist::Hot;
-    else return false;
-    options.build.dist = options.probe.dist = dist;
+    if (!lhj_dump::choose(word, {{"uniform", Dist::Uniform}, {"zipf", Dist::Zipf}, {"hot", Dist::Hot}},
+                          &options.build.dist))
+      return false;
+    options.probe.dist = options.build.dist;
     return true;
   }
   if (flag == "--zipf-s") {
@@ -110,14 +105,13 @@ bool take_flag(Options& options, const std::string& flag, const char* text) {
     options.build.random_codes = options.probe.random_codes = true;
     return true;
   }
-  if (flag == "--chain-fault") {
-    if (word == "none") options.fault = ChainFault::None;
-    else if (word == "last-early") options.fault = ChainFault::LastEarly;
-    else if (word == "zero-count") options.fault = ChainFault::ZeroCount;
-    else if (word == "unaligned") options.fault = ChainFault::Unaligned;
-    else return false;
-    return true;
-  }
+  if (flag == "--chain-fault")
+    return lhj_dump::choose(word,
+                            {{"none", ChainFault::None},
+                             {"last-early", ChainFault::LastEarly},
+                             {"zero-count", ChainFault::ZeroCount},
+                             {"unaligned", ChainFault::Unaligned}},
+                            &options.fault);
 
   // Take the numeric flags
   uint64_t value = 0;

@@ -48,7 +48,7 @@ uint64_t join_count(const std::vector<Bytes>& build, const std::vector<Bytes>& p
   return total;
 }
 
-static void add_guard(tb::Harness& h, Plan& plan, uint64_t addr) {
+void add_guard(tb::Harness& h, Plan& plan, uint64_t addr) {
   GuardBand guard{addr, Bytes(plan.guard_bytes)};
   for (auto& byte : guard.pattern) byte = uint8_t(h.rng.next());
   h.memory.write_block(addr, guard.pattern.data(), guard.pattern.size());
@@ -65,12 +65,22 @@ void place(tb::Harness& h, Plan& plan) {
   if (!plan.probe.chain && !plan.probe.offset) plan.probe.offset = h.rng.below(4096);
   place_side(h.memory, h.rng, arena, plan.build, build_size);
   place_side(h.memory, h.rng, arena, plan.probe, probe_size);
+  set_sources(plan);
+  place_areas(h, plan, arena);
+}
+
+void set_sources(Plan& plan) {
+  lhj_bp::Job& job = plan.job;
   job.build_addr = plan.build.addr;
   job.probe_addr = plan.probe.addr;
   job.build_count = uint32_t(plan.build.tuples.size());
   job.probe_count = uint32_t(plan.probe.tuples.size());
   job.build_chain = plan.build.chain;
   job.probe_chain = plan.probe.chain;
+}
+
+void place_areas(tb::Harness& h, Plan& plan, Arena& arena) {
+  lhj_bp::Job& job = plan.job;
 
   // Size the output range
   const uint64_t record = job.record_bytes();
@@ -91,7 +101,7 @@ void place(tb::Harness& h, Plan& plan) {
     add_guard(h, plan, job.ovf_addr + job.ovf_length);
   }
   progress(format("job %u: N %u x %u B, M %u x %u B%s%s, %s keys, %s %u bits shift %u, %llu pairs, capacity %llu",
-                  job.tag, job.build_count, build_size, job.probe_count, probe_size, job.build_chain ? ", R chained" : "",
+                  job.tag, job.build_count, job.build_bytes(), job.probe_count, job.probe_bytes(), job.build_chain ? ", R chained" : "",
                   job.probe_chain ? ", S chained" : "", job.key64 ? "64-bit" : "32-bit",
                   job.hash_mode ? "multiply-shift" : "radix", job.bits, job.shift, (unsigned long long)count,
                   (unsigned long long)job.out_capacity));

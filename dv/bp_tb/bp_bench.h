@@ -76,6 +76,13 @@ uint64_t join_count(const std::vector<Bytes>& build, const std::vector<Bytes>& p
 // Place the sides, output, overflow and guards in memory
 void place(tb::Harness& h, Plan& plan);
 
+// Take the job's source fields from sides already in memory
+void set_sources(Plan& plan);
+
+// Place the output range and the overflow area from arena, each with a guard band after it
+void place_areas(tb::Harness& h, Plan& plan, Arena& arena);
+void add_guard(tb::Harness& h, Plan& plan, uint64_t addr);
+
 // Descriptor words, and completion records read through the registers
 void submit(tb::Harness& h, const lhj_bp::Job& job);
 void submit_words(tb::Harness& h, const std::array<uint32_t, 16>& words);

@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <initializer_list>
 #include <string>
 #include <utility>
 #include <vector>
@@ -27,6 +28,17 @@ inline bool parse_real(const char* text, double* value) {
   char* end = nullptr;
   *value = std::strtod(text, &end);
   return end != text && *end == '\0';
+}
+
+// Set value to the one paired with word, so that a word flag picks from a list
+template <typename Value>
+bool choose(const std::string& word, std::initializer_list<std::pair<const char*, Value>> names, Value* value) {
+  for (const auto& name : names)
+    if (word == name.first) {
+      *value = name.second;
+      return true;
+    }
+  return false;
 }
 
 inline void append_le(Bytes& bytes, uint64_t value, unsigned width) {

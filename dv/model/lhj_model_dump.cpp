@@ -37,18 +37,14 @@ bool take_flag(Options& options, const std::string& flag, const char* text) {
   const std::string word = text;
 
   // Take the flags with words or reals
-  if (flag == "--mode") {
-    job.hash_mode = word == "hash";
-    return word == "radix" || word == "hash";
-  }
-  if (flag == "--dist") {
-    if (word == "uniform") options.spec.dist = lhj::KeyDist::Uniform;
-    else if (word == "zipf") options.spec.dist = lhj::KeyDist::Zipf;
-    else if (word == "single") options.spec.dist = lhj::KeyDist::Single;
-    else if (word == "sequential") options.spec.dist = lhj::KeyDist::Sequential;
-    else return false;
-    return true;
-  }
+  if (flag == "--mode") return lhj_dump::choose(word, {{"radix", false}, {"hash", true}}, &job.hash_mode);
+  if (flag == "--dist")
+    return lhj_dump::choose(word,
+                            {{"uniform", lhj::KeyDist::Uniform},
+                             {"zipf", lhj::KeyDist::Zipf},
+                             {"single", lhj::KeyDist::Single},
+                             {"sequential", lhj::KeyDist::Sequential}},
+                            &options.spec.dist);
   if (flag == "--zipf-s") return lhj_dump::parse_real(text, &options.spec.zipf_s);
 
   // Take the numeric flags

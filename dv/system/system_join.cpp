@@ -89,13 +89,6 @@ Side partition_side(Harness& h, const Partitioned& table, unsigned p) {
   return side;
 }
 
-void add_guard(Harness& h, Plan& plan, uint64_t addr) {
-  GuardBand guard{addr, Bytes(plan.guard_bytes)};
-  for (auto& byte : guard.pattern) byte = uint8_t(h.rng.next());
-  h.memory.write_block(addr, guard.pattern.data(), guard.pattern.size());
-  plan.guards.push_back(guard);
-}
-
 // Join every partition pair of the two tables and write the records of all of them
 void test_system_join(Harness& h) {
   const std::string folder = system_join::folder();
@@ -115,12 +108,7 @@ void test_system_join(Harness& h) {
     plan.build = partition_side(h, build, p);
     plan.probe = partition_side(h, probe, p);
     lhj_bp::Job& job = plan.job;
-    job.build_addr = plan.build.addr;
-    job.probe_addr = plan.probe.addr;
-    job.build_count = uint32_t(plan.build.tuples.size());
-    job.probe_count = uint32_t(plan.probe.tuples.size());
-    job.build_chain = plan.build.chain;
-    job.probe_chain = plan.probe.chain;
+    set_sources(plan);
     job.build_code = unsigned(setting(build.layout, "tuple_code"));
     job.probe_code = unsigned(setting(probe.layout, "tuple_code"));
     job.key64 = setting(tables, "key64");
@@ -132,15 +120,9 @@ void test_system_join(Harness& h) {
     job.irq = true;
 
     // Give the pair room for every record and the overflow area of its rounds
-    const uint64_t pairs = join_count(plan.build.tuples, plan.probe.tuples, job.key64);
-    job.out_capacity = (pairs + 1) * job.record_bytes();
-    job.out_addr = arena.take(job.out_capacity + plan.guard_bytes + 4096);
-    add_guard(h, plan, job.out_addr + job.out_capacity);
-    job.ovf_length = 2 * job.region_bytes();
-    job.ovf_addr = arena.take(job.ovf_length + plan.guard_bytes + 4096);
-    add_guard(h, plan, job.ovf_addr + job.ovf_length);
-    progress(format("[%llu] partition %u: N %u, M %u%s, %llu pairs", (unsigned long long)h.cycle(), p,
-                    job.build_count, job.probe_count, plan.build.chain ? ", chains" : "", (unsigned long long)pairs));
+    progress(format("[%llu] partition %u", (unsigned long long)h.cycle(), p));
+    plan.output = Output::Ample;
+    place_areas(h, plan, arena);
 
     // Run the pair against the model and keep its records
     const RunResult result = run_plan(h, plan);

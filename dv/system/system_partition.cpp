@@ -31,17 +31,24 @@ lhj::RingPage next_page(Harness& h, uint64_t cursors[2], unsigned code) {
   return page;
 }
 
+// Free pages and the ring mirror, kept over both jobs because the block keeps PAGE_PUSH_HI
+struct PageSupply {
+  uint64_t cursors[2] = {kLowPages, kHighPages};
+  RingMirror ring;
+};
+
 // Run one paged job, feeding pages as the ring has room, and check it with the model
-std::vector<lhj::RingPage> run_paged_job(Harness& h, const lhj::Job& j, const std::string& label) {
+std::vector<lhj::RingPage> run_paged_job(Harness& h, PageSupply& pages, const lhj::Job& j, const std::string& label) {
   const lhj::Expected expected = lhj::run_model(j, h.memory, kPartitionBitsMax, paged_options());
   if (expected.status != lhj::kStatusOk) h.fail(format("%s: the model rejects the job with 0x%02x", label.c_str(),
                                                        expected.status));
-  uint64_t cursors[2] = {kLowPages, kHighPages};
   std::deque<lhj::RingPage> supply;
-  for (uint64_t i = 0; i < expected.pages_needed; ++i) supply.push_back(next_page(h, cursors, j.page_code));
+  for (uint64_t i = 0; i < expected.pages_needed; ++i) supply.push_back(next_page(h, pages.cursors, j.page_code));
 
   // Submit with the ring filled as far as it goes, then keep it filled
-  RingMirror ring;
+  RingMirror& ring = pages.ring;
+  ring.queued.clear();
+  ring.offered.clear();
   auto feed = [&] {
     unsigned count = page_count(h);
     while (count < lhj::kPageRingDepth && !supply.empty()) {
@@ -103,6 +110,7 @@ void test_system_partition(Harness& h) {
   progress(format("system join partitioning in the %s build, folder %s", paged ? "paged" : "contiguous",
                   folder.c_str()));
 
+  PageSupply pages;
   const char* sides[2] = {"build", "probe"};
   for (unsigned side = 0; side < 2; ++side) {
     const std::string name = sides[side];
@@ -129,7 +137,7 @@ void test_system_partition(Harness& h) {
     // Run it and keep the partitioned side
     Bytes runs;
     if (paged) {
-      for (const lhj::RingPage& page : run_paged_job(h, j, label))
+      for (const lhj::RingPage& page : run_paged_job(h, pages, j, label))
         append_region(h, runs, page.addr, 4096ull << page.size_code);
       append_region(h, runs, j.meta_addr, j.directory_bytes());
     } else {
