@@ -587,9 +587,9 @@ Engine random regression
 ------------------------
 
 The engine's top-level testbench runs ``random_mix`` on its Verilator build,
-ten seeds of 25 jobs from ``dv/tests/bp_random_tests.txt``. Each job draws its
-sizes, keys (duplicates, Zipf, one hot key or unique), bucket function,
-layouts, output capacity and fabric, and one event: none, a spoiled
+thirteen seeds of 25 jobs from ``dv/tests/bp_random_tests.txt``. Each job
+draws its sizes, keys (duplicates, Zipf, one hot key or unique), bucket
+function, layouts, output capacity and fabric, and one event: none, a spoiled
 descriptor, a read or write error on a burst that the job must make, a
 malformed page header, an ``ABORT`` while the job waits for read data, or a
 reset. Every job that is not cut by a reset is checked against the engine's

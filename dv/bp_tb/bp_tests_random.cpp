@@ -76,12 +76,12 @@ uint64_t chain_steps(const Plan& plan) {
   return steps;
 }
 
-// A job of random sizes, keys, buckets, layouts and capacity, with N above C in about one job of ten
+// A job of random sizes, keys, buckets, layouts and capacity, with N above C in about one job of eight
 Plan draw_plan(Harness& h) {
   const unsigned b = unsigned(h.rng.below(4)), p = unsigned(h.rng.below(4));
   const bool key64 = h.rng.below(2);
   const uint32_t capacity = 262144u >> (3 + b);
-  const bool rounds = h.rng.below(8) == 0 && (b >= 2 || h.rng.below(3) == 0);
+  const bool rounds = h.rng.below(5) == 0 && (b >= 2 || h.rng.below(3) == 0);
   const uint32_t n = rounds ? capacity + 1 + uint32_t(h.rng.below(capacity / 2)) : uint32_t(h.rng.below(3000));
   const uint32_t m = uint32_t(h.rng.below(rounds ? 1000 : 3000));
 
@@ -124,7 +124,13 @@ Plan draw_plan(Harness& h) {
 
 // Spoil one field so that the descriptor fails validation
 void spoil(Harness& h, lhj_bp::Job& job) {
-  switch (h.rng.below(7)) {
+  switch (h.rng.below(8)) {
+    case 7:
+      // Raise the counts in the descriptor alone, because the job must not start
+      job.build_count = std::max(job.build_count, job.node_capacity() + 1);
+      job.probe_count = std::max<uint32_t>(job.probe_count, 1);
+      job.ovf_length = 2 * job.region_bytes() - 1 - h.rng.below(64);
+      break;
     case 0: job.bits = 0; break;
     case 1: job.build_code = 4 + unsigned(h.rng.below(4)); break;
     case 2: job.out_addr += 8 * (1 + h.rng.below(7)); break;
@@ -140,6 +146,18 @@ void spoil(Harness& h, lhj_bp::Job& job) {
 
 // Bursts that a side needs at the least, read or written 512 bytes at a time
 uint64_t least_bursts(uint64_t bytes) { return bytes / kBurstBytes; }
+
+// Read bursts of every round of a joined job at the least: the build side
+// from r * C to its end, then S or the deferred list of the round before
+uint64_t least_read_bursts(const lhj_bp::Job& job, const lhj_bp::Outcome& outcome) {
+  uint64_t bursts = 0;
+  for (uint32_t round = 0; round < outcome.rounds; ++round) {
+    const uint64_t build = uint64_t(job.build_count) - uint64_t(round) * job.node_capacity();
+    const uint64_t probe = round ? outcome.deferred[round - 1].size() : job.probe_count;
+    bursts += least_bursts(build * job.build_bytes()) + least_bursts(probe * job.probe_bytes());
+  }
+  return bursts;
+}
 
 // Abort a few cycles after one of the job's reads that another follows, so that
 // the job is still waiting for data when the abort arrives
@@ -177,12 +195,14 @@ void run_with_reset(Harness& h, Plan& plan, uint64_t cycles) {
       if (h.memory.read(guard.addr + k) != guard.pattern[k]) h.fail("guard byte changed by the job cut by the reset");
 }
 
-void set_fabric(Harness& h) {
+// Pick the busy fabric or a random latency without backpressure, and name it
+const char* set_fabric(Harness& h) {
   if (h.rng.below(4)) {
     busy_fabric(h);
-  } else {
-    h.hbm.config = tb::HbmConfig{};
+    return "busy fabric";
   }
+  h.hbm.config = tb::HbmConfig{};
+  return "random latency";
 }
 
 // Random jobs, each with one event drawn from clean, invalid, read error,
@@ -192,7 +212,7 @@ void test_random_mix(Harness& h) {
   const unsigned jobs = unsigned(h.plusarg("jobs", 25));
   unsigned counts[7] = {};
   for (unsigned i = 0; i < jobs; ++i) {
-    set_fabric(h);
+    const char* fabric = set_fabric(h);
     Plan plan = draw_plan(h);
     Event event = draw_event(h);
     const uint64_t build_bytes = uint64_t(plan.build.tuples.size()) * plan.job.build_bytes();
@@ -214,12 +234,13 @@ void test_random_mix(Harness& h) {
       side.chain_spec.fault_page = unsigned(h.rng.below(needs_next ? pages - 1 : std::max<uint32_t>(pages, 1)));
       if (!reads) event = Event::Clean;
     }
-    if (event == Event::ReadError && least_bursts(build_bytes + probe_bytes) == 0) event = Event::Clean;
-    if (event == Event::Abort && least_bursts(build_bytes + probe_bytes) < 2) event = Event::Clean;
     place(h, plan);
 
-    // Aim the injected error at a burst that the job must make
+    // Aim the injected error or the abort at a burst that the job must make, in any round
     const lhj_bp::Outcome outcome = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
+    const uint64_t read_bursts = least_read_bursts(plan.job, outcome);
+    if (event == Event::ReadError && read_bursts == 0) event = Event::Clean;
+    if (event == Event::Abort && read_bursts < 2) event = Event::Clean;
     uint64_t written = std::min<uint64_t>(outcome.count, plan.job.writable_records()) * plan.job.record_bytes();
     for (const auto& list : outcome.deferred) written += list.size() * plan.job.probe_bytes();
     if (event == Event::WriteError && (least_bursts(written) == 0 || outcome.status != lhj_bp::kStatusOk))
@@ -229,21 +250,21 @@ void test_random_mix(Harness& h) {
       event = Event::Clean;
     if (event == Event::ReadError) {
       h.hbm.config.errors = {{false, h.rng.below(2) ? tb::kRespSlverr : tb::kRespDecerr, {},
-                              long(h.rng.below(least_bursts(build_bytes + probe_bytes)))}};
+                              long(h.rng.below(read_bursts))}};
       plan.forced_status = lhj_bp::kStatusReadError;
     } else if (event == Event::WriteError) {
       h.hbm.config.errors = {{true, h.rng.below(2) ? tb::kRespSlverr : tb::kRespDecerr, {},
                               long(h.rng.below(least_bursts(written)))}};
       plan.forced_status = lhj_bp::kStatusWriteError;
     } else if (event == Event::Abort) {
-      abort_after_reads(plan, 1 + h.rng.below(least_bursts(build_bytes + probe_bytes) - 1));
+      abort_after_reads(plan, 1 + h.rng.below(read_bursts - 1));
     } else if (event == Event::Invalid) {
       spoil(h, plan.job);
     }
     ++counts[unsigned(event)];
 
-    progress(format("[%llu] case: random job %u of %u, %s", (unsigned long long)h.cycle(), i + 1, jobs,
-                    event_name(event)));
+    progress(format("[%llu] case: random job %u of %u, %s, %s", (unsigned long long)h.cycle(), i + 1, jobs,
+                    event_name(event), fabric));
     if (event == Event::Reset) {
       run_with_reset(h, plan, 200 + (build_bytes + probe_bytes) / 16);
     } else {
