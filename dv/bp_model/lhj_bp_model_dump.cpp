@@ -116,18 +116,13 @@ bool take_flag(Options& options, const std::string& flag, const char* text) {
   // Take the numeric flags
   uint64_t value = 0;
   if (!lhj_dump::parse_number(text, &value)) return false;
+  bool ok = true;
+  if (lhj_dump::take_function_flag(flag, value, job, &ok)) return ok;
   if (flag == "--seed") options.seed = value;
   else if (flag == "--build-count") job.build_count = uint32_t(value);
   else if (flag == "--probe-count") job.probe_count = uint32_t(value);
   else if (flag == "--build-code") job.build_code = unsigned(value);
   else if (flag == "--probe-code") job.probe_code = unsigned(value);
-  else if (flag == "--key-bits") {
-    if (value != 32 && value != 64) return false;
-    job.key64 = value == 64;
-  }
-  else if (flag == "--bits") job.bits = unsigned(value);
-  else if (flag == "--shift") job.shift = unsigned(value);
-  else if (flag == "--hash-const") job.hash_const = value;
   else if (flag == "--key-shift") options.key_shift = unsigned(value);
   else if (flag == "--build-keys") options.build.keys = value;
   else if (flag == "--probe-keys") options.probe.keys = value;

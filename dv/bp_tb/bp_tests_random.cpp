@@ -122,25 +122,39 @@ Plan draw_plan(Harness& h) {
   return plan;
 }
 
-// Spoil one field so that the descriptor fails validation
-void spoil(Harness& h, lhj_bp::Job& job) {
+// Spoil one field so that the descriptor fails validation, and name it
+const char* spoil(Harness& h, lhj_bp::Job& job) {
   switch (h.rng.below(8)) {
-    case 7:
+    case 0:
+      job.bits = 0;
+      return "zero bucket bits";
+    case 1:
+      job.build_code = 4 + unsigned(h.rng.below(4));
+      return "build size code above 3";
+    case 2:
+      job.out_addr += 8 * (1 + h.rng.below(7));
+      return "unaligned output";
+    case 3:
+      job.ovf_addr += 16 * (1 + h.rng.below(3));
+      return "unaligned overflow";
+    case 4:
+      job.hash_mode = true;
+      job.hash_const &= ~1ull;
+      return "even constant";
+    case 5:
+      job.out_addr = (1ull << 48) - 64;
+      job.out_capacity = 65 + h.rng.below(4096);
+      return "output range past 2^48";
+    case 6:
+      job.probe_chain = true;
+      job.probe_addr = (job.probe_addr & ~0xFFFull) + 64 * (1 + h.rng.below(63));
+      return "unaligned probe chain";
+    default:
       // Raise the counts in the descriptor alone, because the job must not start
       job.build_count = std::max(job.build_count, job.node_capacity() + 1);
       job.probe_count = std::max<uint32_t>(job.probe_count, 1);
       job.ovf_length = 2 * job.region_bytes() - 1 - h.rng.below(64);
-      break;
-    case 0: job.bits = 0; break;
-    case 1: job.build_code = 4 + unsigned(h.rng.below(4)); break;
-    case 2: job.out_addr += 8 * (1 + h.rng.below(7)); break;
-    case 3: job.ovf_addr += 16 * (1 + h.rng.below(3)); break;
-    case 4: job.hash_mode = true, job.hash_const &= ~1ull; break;
-    case 5: job.out_addr = (1ull << 48) - 64, job.out_capacity = 65 + h.rng.below(4096); break;
-    default:
-      job.probe_chain = true;
-      job.probe_addr = (job.probe_addr & ~0xFFFull) + 64 * (1 + h.rng.below(63));
-      break;
+      return "overflow area short";
   }
 }
 
@@ -259,7 +273,7 @@ void test_random_mix(Harness& h) {
     } else if (event == Event::Abort) {
       abort_after_reads(plan, 1 + h.rng.below(read_bursts - 1));
     } else if (event == Event::Invalid) {
-      spoil(h, plan.job);
+      progress(format("spoiled field: %s", spoil(h, plan.job)));
     }
     ++counts[unsigned(event)];
 

@@ -41,6 +41,25 @@ bool choose(const std::string& word, std::initializer_list<std::pair<const char*
   return false;
 }
 
+// Take one of the key and function flags that the jobs of both models share.
+// Returns false for any other flag, and clears ok for a value out of range.
+template <typename Job>
+bool take_function_flag(const std::string& flag, uint64_t value, Job& job, bool* ok) {
+  if (flag == "--key-bits") {
+    *ok = value == 32 || value == 64;
+    job.key64 = value == 64;
+  } else if (flag == "--bits") {
+    job.bits = unsigned(value);
+  } else if (flag == "--shift") {
+    job.shift = unsigned(value);
+  } else if (flag == "--hash-const") {
+    job.hash_const = value;
+  } else {
+    return false;
+  }
+  return true;
+}
+
 inline void append_le(Bytes& bytes, uint64_t value, unsigned width) {
   for (unsigned i = 0; i < width; ++i) bytes.push_back(uint8_t(value >> (8 * i)));
 }

@@ -50,16 +50,11 @@ bool take_flag(Options& options, const std::string& flag, const char* text) {
   // Take the numeric flags
   uint64_t value = 0;
   if (!lhj_dump::parse_number(text, &value)) return false;
+  bool ok = true;
+  if (lhj_dump::take_function_flag(flag, value, job, &ok)) return ok;
   if (flag == "--seed") options.seed = value;
   else if (flag == "--length") job.length = uint32_t(value);
   else if (flag == "--tuple-code") job.tuple_code = unsigned(value);
-  else if (flag == "--key-bits") {
-    if (value != 32 && value != 64) return false;
-    job.key64 = value == 64;
-  }
-  else if (flag == "--bits") job.bits = unsigned(value);
-  else if (flag == "--shift") job.shift = unsigned(value);
-  else if (flag == "--hash-const") job.hash_const = value;
   else if (flag == "--in-addr") job.in_addr = value;
   else if (flag == "--out-addr") job.out_addr = value;
   else if (flag == "--meta-addr") job.meta_addr = value;
