@@ -161,7 +161,7 @@ in that cycle, the bit stays set.
 
 A register read takes its value after its handshake, so a read sees a change
 up to two cycles before the change shows at ``irq_o``. For a completion posted
-in cycle P, an ``EVENTS`` read whose handshake is in cycle P - 1 or later returns
+in cycle P, an ``EVENTS`` read whose handshake is in cycle P or later returns
 the bits of that post, and a ``STATUS`` read whose handshake is in cycle P
 returns bit 0 clear unless a later job has been taken. For a clear of ``EVENTS``
 with its handshake in cycle H, a read whose handshake is in cycle H + 1 or later
