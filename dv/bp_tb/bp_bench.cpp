@@ -248,8 +248,10 @@ RunResult run_plan(tb::Harness& h, Plan& plan) {
   // Compare the completion with the model
   const uint8_t status = plan.forced_status >= 0 ? uint8_t(plan.forced_status) : result.expected.status;
   const bool error_end = plan.forced_status >= 0;
+  const uint32_t rounds_low = plan.rounds_low >= 0 ? uint32_t(plan.rounds_low) : 1;
+  const uint32_t rounds_high = plan.rounds_high >= 0 ? uint32_t(plan.rounds_high) : result.expected.rounds;
   if (c.tag != job.tag || c.status != status || c.count != (error_end ? 0 : result.expected.count) ||
-      (error_end ? (c.rounds == 0 || c.rounds > result.expected.rounds) : c.rounds != result.expected.rounds))
+      (error_end ? (c.rounds < rounds_low || c.rounds > rounds_high) : c.rounds != result.expected.rounds))
     h.fail(format("completion %s, expected tag %u status 0x%02x rounds %u count %llu", describe(c).c_str(), job.tag,
                   status, result.expected.rounds, (unsigned long long)(error_end ? 0 : result.expected.count)));
   if (job.irq && irq_enabled && !checker.irq_cycle) h.fail("no interrupt for a job that asks for one");

@@ -61,6 +61,8 @@ struct Plan {
   uint64_t guard_bytes = 256;
   // Expect this status instead of the model's, for jobs that end on an injected error
   int forced_status = -1;
+  // Rounds that such a job may report, from 1 to the model's when left negative
+  int rounds_low = -1, rounds_high = -1;
   std::vector<GuardBand> guards;
   // Called once after the submit, before the wait for the completion
   std::function<void(tb::Harness&, JobChecker&)> after_submit;

@@ -1,0 +1,563 @@
+// Engine requests that meet on one register, queue or resource
+
+#include <algorithm>
+#include <climits>
+#include <optional>
+#include <tuple>
+
+#include "bp_timing.h"
+#include "tests.h"
+
+namespace bp {
+
+using tb::format;
+using tb::Harness;
+using tb::hex;
+using tb::progress;
+
+namespace {
+
+constexpr unsigned kIdleWait = 3000;
+
+// Small job, placed once and run again after every reset
+Plan small_plan(Harness& h, uint32_t build, uint32_t probe) {
+  Plan plan = make_plan(h, build, probe, 0, 0, true);
+  plan.job.bits = 8;
+  place(h, plan);
+  return plan;
+}
+
+// A descriptor that fails validation on its bucket bits and touches no memory
+std::array<uint32_t, 16> invalid_words(uint16_t tag, bool irq) {
+  lhj_bp::Job job;
+  job.bits = 0;
+  job.tag = tag;
+  job.irq = irq;
+  return job.descriptor();
+}
+
+// Reset, enable the given interrupts and wait for the sweep, with ENABLE clear
+uint64_t fresh(Harness& h, uint32_t irq_enable) {
+  const uint64_t base = restart(h);
+  h.write_reg(kRegIrqEnable, irq_enable);
+  return base;
+}
+
+// First rise of irq_o and first AR after a cycle, recorded beside the job checker
+struct Marks {
+  uint64_t irq_rise = 0;
+  uint64_t first_ar = 0;
+  bool irq_previous = false;
+  std::vector<uint8_t> irq_trace;
+  uint64_t trace_from = 0;
+
+  void watch(Harness& h) {
+    irq_previous = h.sample().irq;
+    auto previous = h.monitor;
+    h.monitor = [this, previous](const tb::PortSample& s, uint64_t cycle) {
+      if (previous) previous(s, cycle);
+      if (s.irq && !irq_previous && !irq_rise) irq_rise = cycle;
+      irq_previous = s.irq;
+      if (s.ar_valid && s.ar_ready && !first_ar) first_ar = cycle;
+      if (trace_from && cycle >= trace_from && irq_trace.size() < 16) irq_trace.push_back(s.irq);
+    };
+  }
+};
+
+void expect_completion(Harness& h, const Completion& c, uint16_t tag, uint8_t status, const char* what) {
+  if (c.tag != tag || c.status != status)
+    h.fail(format("%s: completion %s, expected tag %u status 0x%02x", what, describe(c).c_str(), tag, status));
+}
+
+// ABORT handed over from five cycles before the completion post to two after it
+void test_meet_abort_post(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  Plan plan = small_plan(h, 300, 300);
+  Plan next = small_plan(h, 200, 200);
+
+  auto trial = [&](std::optional<long> abort_at, bool aborted) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    h.write_reg(kRegControl, kControlEnable);
+    plan.forced_status = aborted ? lhj_bp::kStatusAborted : -1;
+    Marks marks;
+    plan.after_submit = [&](Harness& harness, JobChecker& checker) {
+      marks.watch(harness);
+      if (!abort_at) return;
+      const uint64_t handshake =
+          write_at(harness, kRegControl, kControlEnable | kControlAbort, base + uint64_t(*abort_at), lag);
+      if (aborted) checker.abort_at(handshake);
+    };
+    run_plan(h, plan);
+    if (!marks.irq_rise) h.fail("irq_o never rose for the job");
+    const uint64_t rise = marks.irq_rise - base;
+    next.after_submit = nullptr;
+    run_plan(h, next);
+    return rise;
+  };
+
+  // Find the post from irq_o, which rises two register stages after it
+  const uint64_t rise = trial(std::nullopt, false);
+  if (trial(std::nullopt, false) != rise) h.fail("two runs of the same job post in different cycles");
+  const long post = long(rise) - 2;
+  progress(format("post %ld cycles after the reset (irq_o at %llu)", post, (unsigned long long)rise));
+
+  for (long offset = -5; offset <= 2; ++offset) {
+    const bool aborted = offset <= -3;
+    progress(format("case: ABORT %ld cycles from the post, expect %s", offset, aborted ? "ABORTED" : "OK"));
+    trial(post + offset, aborted);
+  }
+}
+
+// ABORT around the take that an ENABLE write starts, of a valid and of an invalid descriptor
+void test_meet_abort_take(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  Plan plan = small_plan(h, 300, 300);
+  Plan invalid = plan;
+  invalid.job.bits = 0;
+  invalid.job.tag = uint16_t(plan.job.tag + 1);
+
+  struct Result {
+    uint64_t enable = 0, abort = 0, first_ar = 0, irq = 0;
+    uint64_t reads = 0, writes = 0;
+  };
+  // Abort planned at offset cycles from the take, which is the second cycle after the ENABLE handshake
+  auto trial = [&](Plan& job, std::optional<long> offset, long first_ar_offset) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    Result result;
+    Marks marks;
+    const bool valid = job.job.bits != 0;
+    job.after_submit = [&](Harness& harness, JobChecker& checker) {
+      marks.watch(harness);
+      WriteTimer timer(harness);
+      const uint64_t enable_at = harness.cycle() + lag + 4;
+      if (offset && *offset < -2) timer.plan(kRegControl, kControlAbort, enable_at + 2 + uint64_t(*offset) - lag);
+      timer.plan(kRegControl, kControlEnable, enable_at - lag);
+      if (offset && *offset >= -2) timer.plan(kRegControl, kControlEnable | kControlAbort, enable_at + 2 + *offset - lag);
+      timer.finish(400);
+      const size_t enable_index = offset && *offset < -2 ? 1 : 0;
+      result.enable = timer.write(enable_index).handshake;
+      if (offset) result.abort = timer.write(1 - enable_index).handshake;
+      const long got = long(result.abort) - long(result.enable + 2);
+      if (offset && valid && got >= 1) {
+        job.forced_status = lhj_bp::kStatusAborted;
+        checker.ends_in_error = true;
+        checker.abort_at(result.abort);
+        // An abort decided before the first read may come before the round starts
+        if (got + 2 <= first_ar_offset) job.rounds_low = 0;
+      }
+      if (offset)
+        progress(format("ENABLE handshake %llu, take %llu, ABORT handshake %llu (%ld from the take, %ld planned)",
+                        (unsigned long long)(result.enable - base), (unsigned long long)(result.enable + 2 - base),
+                        (unsigned long long)(result.abort - base), got, *offset));
+      // Catch an abort that reaches past the first read of the rehearsal
+      if (offset && valid && got >= 1 && got + 2 <= first_ar_offset && marks.first_ar)
+        harness.fail("the job read memory before its abort could be decided");
+    };
+    job.forced_status = -1;
+    job.rounds_low = job.rounds_high = -1;
+    const RunResult run = run_plan(h, job);
+    (void)run;
+    result.first_ar = marks.first_ar;
+    result.irq = marks.irq_rise;
+    result.reads = h.hbm.reads().size();
+    result.writes = h.hbm.writes().size();
+    return result;
+  };
+
+  // Find the first read and the post of the valid job, counted from the take
+  const Result rehearsal = trial(plan, std::nullopt, LONG_MAX);
+  const long first_ar = long(rehearsal.first_ar) - long(rehearsal.enable + 2);
+  const long valid_post = long(rehearsal.irq) - 2 - long(rehearsal.enable + 2);
+  progress(format("valid job: first AR %ld cycles and post %ld cycles after its take", first_ar, valid_post));
+  const Result invalid_rehearsal = trial(invalid, std::nullopt, LONG_MAX);
+  const long invalid_post = long(invalid_rehearsal.irq) - 2 - long(invalid_rehearsal.enable + 2);
+  progress(format("invalid job: post %ld cycles after its take", invalid_post));
+
+  // Sweep the abort over the take, the fetch and validation, and the first reads
+  std::vector<long> reached;
+  // The port takes a second write three cycles after the first, so the ABORT
+  // comes either before the ENABLE write or from the cycle after the take
+  for (long offset = -8; offset <= first_ar + 2; ++offset) {
+    if (offset > -5 && offset < 1) continue;
+    const Result result = trial(plan, offset, first_ar);
+    const long got = long(result.abort) - long(result.enable + 2);
+    reached.push_back(got);
+    if (got >= 1 && got + 2 <= first_ar && (result.reads || result.writes))
+      h.fail(format("an abort %ld cycles after the take let %llu reads and %llu writes out", got,
+                    (unsigned long long)result.reads, (unsigned long long)result.writes));
+  }
+  std::string list;
+  for (long got : reached) list += format(" %ld", got);
+  progress("ABORT offsets from the take reached:" + list);
+  if (std::find(reached.begin(), reached.end(), 0) == reached.end())
+    progress("note: no ABORT handshake fell in the take cycle itself");
+
+  // An invalid descriptor keeps its validation code whenever the abort comes
+  invalid.forced_status = -1;
+  for (long offset = 1; offset <= invalid_post + 2; ++offset) {
+    const Result result = trial(invalid, offset, LONG_MAX);
+    if (result.reads || result.writes) h.fail("the invalid job touched memory");
+  }
+}
+
+// ENABLE cleared around the take of a descriptor, started by an ENABLE write
+// and by the completion of the job before it
+void test_meet_enable_take(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  Plan plan = small_plan(h, 300, 300);
+  const uint16_t first_tag = 0x500, last_tag = 0x501;
+
+  // Take started by the ENABLE write, with the clear as close behind it as the port allows
+  {
+    fresh(h, kEventCompletion);
+    plan.after_submit = [&](Harness& harness, JobChecker&) {
+      submit_words(harness, invalid_words(last_tag, false));
+      WriteTimer timer(harness);
+      const uint64_t enable_at = harness.cycle() + lag + 4;
+      timer.plan(kRegControl, kControlEnable, enable_at - lag);
+      timer.plan(kRegControl, 0, enable_at + 1 - lag);
+      timer.finish(400);
+      progress(format("ENABLE cleared %ld cycles from the take it started",
+                      long(timer.write(1).handshake) - long(timer.write(0).handshake + 2)));
+    };
+    run_plan(h, plan);
+    h.step(kIdleWait);
+    if ((h.read_reg(kRegRingCount) & 0x7F) != 1 || completions_waiting(h) != 0 ||
+        (h.read_reg(kRegStatus) & kStatusBusy))
+      h.fail("a descriptor was taken after ENABLE was cleared");
+  }
+
+  // Take started by the post of an invalid job: find the post, then sweep the clear over it
+  Plan& valid = plan;
+  valid.after_submit = nullptr;
+  struct Result {
+    bool taken = false;
+    uint64_t first_post = 0;
+  };
+  auto trial = [&](std::optional<long> clear_at, std::optional<long> abort_at, bool aborted) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    Result result;
+    submit_words(h, invalid_words(first_tag, true));
+    const lhj_bp::Outcome expected = lhj_bp::run(valid.job, [&](uint64_t addr) { return h.memory.read(addr); });
+    h.hbm.clear_logs();
+    submit(h, valid.job);
+    submit_words(h, invalid_words(last_tag, false));
+    Marks marks;
+    std::optional<JobChecker> checker;
+    checker.emplace(h, valid.job, valid.build, valid.probe, expected);
+    checker->guards = valid.guards;
+    checker->ends_in_error = aborted;
+    marks.watch(h);
+    WriteTimer timer(h);
+    timer.plan(kRegControl, kControlEnable, h.cycle() + 4);
+    if (clear_at) timer.plan(kRegControl, 0, base + uint64_t(*clear_at) - lag);
+    if (abort_at) timer.plan(kRegControl, kControlEnable | kControlAbort, base + uint64_t(*abort_at) - lag);
+    timer.finish(100000);
+    if (clear_at && timer.write(1).handshake != base + uint64_t(*clear_at))
+      h.fail(format("ENABLE clear planned for %ld landed at %llu", *clear_at,
+                    (unsigned long long)(timer.write(1).handshake - base)));
+    if (abort_at) {
+      if (timer.write(1).handshake != base + uint64_t(*abort_at))
+        h.fail(format("ABORT planned for %ld landed at %llu", *abort_at,
+                      (unsigned long long)(timer.write(1).handshake - base)));
+      if (aborted) checker->abort_at(timer.write(1).handshake);
+    }
+    h.step(unsigned(job_budget(valid, expected.count) / 8));
+    result.first_post = marks.irq_rise ? marks.irq_rise - 2 - base : 0;
+    const unsigned ring = h.read_reg(kRegRingCount) & 0x7F;
+    const unsigned records = completions_waiting(h);
+    const Completion first = pop_completion(h);
+    expect_completion(h, first, first_tag, lhj_bp::kStatusBadBits, "the first job");
+    if (ring == 2 && records == 1) {
+      if (checker->reads || checker->writes) h.fail("the job that was not taken touched memory");
+      return result;
+    }
+    result.taken = true;
+    if (records < 2) h.fail(format("%u records and %u descriptors left", records, ring));
+    const Completion second = pop_completion(h);
+    const uint8_t want = aborted ? lhj_bp::kStatusAborted : expected.status;
+    expect_completion(h, second, valid.job.tag, want, "the job behind it");
+    if (!aborted && second.count != expected.count) h.fail("the job behind it gives count " + describe(second));
+    checker->finish(second);
+    if (clear_at && (ring != 1 || records != 2)) h.fail(format("%u descriptors and %u records left after the clear", ring, records));
+    return result;
+  };
+
+  const Result rehearsal = trial(std::nullopt, std::nullopt, false);
+  const long post = long(rehearsal.first_post);
+  progress(format("first job posts %ld cycles after the reset", post));
+  std::optional<long> first_taken;
+  for (long offset = -5; offset <= 6; ++offset) {
+    const Result result = trial(post + offset, std::nullopt, false);
+    progress(format("case: ENABLE cleared %ld cycles from the first post: the next descriptor %s", offset,
+                    result.taken ? "is taken" : "stays"));
+    if (first_taken && !result.taken) h.fail("the take is not monotone in the clear's cycle");
+    if (result.taken && !first_taken) first_taken = post + offset;
+  }
+  if (!first_taken) h.fail("no clear in the window let the next descriptor be taken");
+
+  // The take is one cycle after the first clear that lets it through
+  const long take = *first_taken + 1;
+  progress(format("take of the next descriptor %ld cycles after the reset, %ld after the post", take, take - post));
+  progress("case: ABORT in the take cycle");
+  trial(std::nullopt, take, false);
+  progress("case: ABORT in the cycle after the take");
+  trial(std::nullopt, take + 1, true);
+}
+
+// EVENTS cleared in the cycle the block sets the same bits
+void test_meet_events(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  const uint32_t bits = kEventCompletion | kEventError;
+
+  // Measure from irq_o how many cycles after its handshake a clear takes effect
+  fresh(h, bits);
+  h.write_reg(kRegControl, kControlEnable);
+  submit_words(h, invalid_words(0x78, true));
+  wait_completion(h, 5000, "an invalid job");
+  h.step(4);
+  if (!h.sample().irq) h.fail("irq_o low with the completion and error events set");
+  uint64_t fall = 0;
+  {
+    bool previous = h.sample().irq;
+    h.monitor = [&](const tb::PortSample& s, uint64_t cycle) {
+      if (previous && !s.irq && !fall) fall = cycle;
+      previous = s.irq;
+    };
+    const uint64_t handshake = write_at(h, kRegEvents, bits, h.cycle() + lag + 2, lag);
+    h.step(10);
+    h.monitor = nullptr;
+    if (!fall) h.fail("irq_o did not fall after the clear");
+    const long effect = long(fall) - 1 - long(handshake);
+    progress(format("a clear changes EVENTS %ld cycles after its handshake (irq_o falls after %ld)", effect,
+                    long(fall - handshake)));
+
+    // Find the cycle the job sets both bits, one before irq_o rises
+    Plan plan = small_plan(h, 200, 200);
+    plan.output = Output::Zero;
+    place(h, plan);
+    auto trial = [&](std::optional<long> clear_at, long rise_expected) {
+      const uint64_t base = fresh(h, bits);
+      h.write_reg(kRegControl, kControlEnable);
+      Marks marks;
+      uint32_t events = 0;
+      plan.after_submit = [&](Harness& harness, JobChecker&) {
+        marks.watch(harness);
+        if (!clear_at) return;
+        marks.trace_from = base + uint64_t(rise_expected);
+        write_at(harness, kRegEvents, bits, base + uint64_t(*clear_at), lag);
+        harness.step(unsigned(base + rise_expected + 20 - harness.cycle()));
+        events = harness.read_reg(kRegEvents) & bits;
+      };
+      run_plan(h, plan);
+      return std::make_tuple(marks.irq_rise - base, events, marks.irq_trace);
+    };
+    const long rise = long(std::get<0>(trial(std::nullopt, 0)));
+    const long set = rise - 1;
+    const long meet = set - effect;
+    progress(format("OUTPUT_FULL job sets its events %ld cycles after the reset; a clear at %ld meets it", set, meet));
+    for (long offset = -2; offset <= 2; ++offset) {
+      const auto [got_rise, events, trace] = trial(meet + offset, rise);
+      const bool kept = offset <= 0;
+      std::string pattern;
+      for (uint8_t level : trace) pattern += level ? '1' : '0';
+      progress(format("case: clear %ld cycles from the meeting: EVENTS %s, irq_o from the rise %s", offset,
+                      hex(events).c_str(), pattern.c_str()));
+      if (long(got_rise) != rise) h.fail("irq_o rose in another cycle than in the run without a clear");
+      if (kept && events != bits) h.fail(format("EVENTS reads %s, expected the bits kept", hex(events).c_str()));
+      if (!kept && events != 0) h.fail(format("EVENTS reads %s, expected the bits cleared", hex(events).c_str()));
+      const bool irq_after = trace.size() > 2 && trace[2];
+      if (trace.empty() || !trace[0] || irq_after != kept) h.fail("irq_o does not follow EVENTS");
+    }
+  }
+}
+
+// CPL_POP around the post of the record that fills the queue, a full queue and
+// a ring that wraps while completions are unread
+void test_meet_cpl_pop(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  Plan plan = small_plan(h, 300, 300);
+  constexpr unsigned kFill = 63;
+
+  auto trial = [&](std::optional<long> pop_at) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    for (unsigned i = 0; i < kFill; ++i) submit_words(h, invalid_words(uint16_t(0x200 + i), false));
+    const lhj_bp::Outcome expected = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
+    h.hbm.clear_logs();
+    submit(h, plan.job);
+    Marks marks;
+    JobChecker checker(h, plan.job, plan.build, plan.probe, expected);
+    checker.guards = plan.guards;
+    marks.watch(h);
+    WriteTimer timer(h);
+    timer.plan(kRegControl, kControlEnable, h.cycle() + 4);
+    if (pop_at) timer.plan(kRegCplPop, 1, base + uint64_t(*pop_at) - lag);
+    timer.finish(100000);
+    if (pop_at && timer.write(1).handshake != base + uint64_t(*pop_at)) h.fail("the pop missed its cycle");
+    const uint64_t limit = h.cycle() + job_budget(plan, expected.count);
+    while (!marks.irq_rise)
+      if (h.cycle() > limit) h.fail("the job did not complete"); else h.step();
+    h.step(20);
+    const unsigned records = completions_waiting(h);
+    const unsigned want = pop_at ? kFill : kFill + 1;
+    if (records != want) h.fail(format("%u records after the post, expected %u", records, want));
+    for (unsigned i = pop_at ? 1 : 0; i < kFill; ++i)
+      expect_completion(h, pop_completion(h), uint16_t(0x200 + i), lhj_bp::kStatusBadBits, "a filling record");
+    const Completion c = pop_completion(h);
+    expect_completion(h, c, plan.job.tag, expected.status, "the record that fills the queue");
+    if (c.count != expected.count || c.rounds != expected.rounds) h.fail("the last record reads " + describe(c));
+    checker.finish(c);
+    return long(marks.irq_rise - base);
+  };
+
+  const long rise = trial(std::nullopt);
+  progress(format("the 64th record is posted two cycles before irq_o rises, %ld cycles after the reset", rise));
+  for (long offset = -8; offset <= 1; ++offset) {
+    progress(format("case: CPL_POP %ld cycles from the rise of irq_o", offset));
+    trial(rise + offset);
+  }
+
+  // Fill the queue and the ring, drop a submit, and let pops release the takes
+  fresh(h, 0);
+  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x100 + i), false));
+  submit_words(h, invalid_words(0x999, false));
+  if ((h.read_reg(kRegEvents) & kEventDropped) == 0) h.fail("a submit into the full ring was not dropped");
+  h.write_reg(kRegEvents, kEventDropped);
+  h.write_reg(kRegControl, kControlEnable);
+  const uint64_t limit = h.cycle() + 20000;
+  while (completions_waiting(h) < 64)
+    if (h.cycle() > limit) h.fail("64 invalid jobs did not complete");
+  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x140 + i), false));
+  h.step(kIdleWait);
+  if ((h.read_reg(kRegRingCount) & 0x7F) != 64 || completions_waiting(h) != 64 ||
+      (h.read_reg(kRegStatus) & kStatusBusy))
+    h.fail("a descriptor was taken while the completion queue was full");
+  submit_words(h, invalid_words(0x998, false));
+  if ((h.read_reg(kRegEvents) & kEventDropped) == 0) h.fail("a submit into the wrapped full ring was not dropped");
+  progress("queue and ring full after the wrap; popping");
+  for (unsigned i = 0; i < 128; ++i) {
+    const Completion c = pop_completion(h);
+    expect_completion(h, c, uint16_t(0x100 + i), lhj_bp::kStatusBadBits, "a record after the wrap");
+    if (i < 64) {
+      const uint64_t end = h.cycle() + 2000;
+      while (completions_waiting(h) < 64)
+        if (h.cycle() > end) h.fail("a pop from the full queue did not release a take");
+    }
+  }
+  if (completions_waiting(h) || (h.read_reg(kRegRingCount) & 0x7F)) h.fail("records or descriptors left");
+}
+
+// A submit into the full ring around the take that an ENABLE write starts
+void test_meet_ring_submit(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  for (long offset = -1; offset <= 1; ++offset) {
+    fresh(h, 0);
+    for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x300 + i), false));
+    const std::array<uint32_t, 16> extra = invalid_words(0x3FF, false);
+    for (unsigned word = 0; word < 16; ++word) h.write_reg(kRegDesc0 + 4 * word, extra[word]);
+    WriteTimer timer(h);
+    const uint64_t enable_at = h.cycle() + lag + 4;
+    timer.plan(kRegControl, kControlEnable, enable_at - lag);
+    timer.plan(kRegSubmit, 1, enable_at + 2 + offset - lag);
+    timer.finish(400);
+    const long got = long(timer.write(1).handshake) - long(timer.write(0).handshake + 2);
+    const bool accepted = got >= 0;
+    progress(format("case: SUBMIT %ld cycles from the take (%ld planned), expect it %s", got, offset,
+                    accepted ? "accepted" : "dropped"));
+    const uint64_t limit = h.cycle() + 20000;
+    while (completions_waiting(h) < 64)
+      if (h.cycle() > limit) h.fail("the jobs of the full ring did not complete");
+    h.step(kIdleWait);
+    const bool dropped = h.read_reg(kRegEvents) & kEventDropped;
+    const unsigned ring = h.read_reg(kRegRingCount) & 0x7F;
+    if (dropped == accepted || ring != (accepted ? 1u : 0u))
+      h.fail(format("the submit %ld cycles from the take: dropped event %d, %u descriptors left", got, int(dropped), ring));
+    for (unsigned i = 0; i < 64; ++i)
+      expect_completion(h, pop_completion(h), uint16_t(0x300 + i), lhj_bp::kStatusBadBits, "a ring record");
+    if (accepted) expect_completion(h, wait_completion(h, 5000, "the late submit"), 0x3FF, lhj_bp::kStatusBadBits, "the late submit");
+  }
+}
+
+// Read STATUS with its AR handshake recorded
+uint32_t timed_read(Harness& h, uint32_t addr, uint64_t& handshake) {
+  h.lite.ar_valid = true;
+  h.lite.ar_addr = uint16_t(addr);
+  for (unsigned waited = 0;; ++waited) {
+    h.step();
+    if (h.sample().lite_ar_ready) break;
+    if (waited > 2000) h.fail("register read not accepted");
+  }
+  handshake = h.cycle() - 1;
+  h.lite.ar_valid = false;
+  h.lite.r_ready = true;
+  for (unsigned waited = 0;; ++waited) {
+    h.step();
+    if (h.sample().lite_r_valid) break;
+    if (waited > 2000) h.fail("no read data");
+  }
+  h.lite.r_ready = false;
+  return h.sample().lite_r_data;
+}
+
+// Length of the sweep after reset, read cycle by cycle from STATUS
+void test_sweep_length(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  std::optional<uint64_t> last_set, first_clear;
+  unsigned spacing = 0;
+  for (unsigned phase = 0; phase < 8; ++phase) {
+    h.reset(4);
+    const uint64_t release = h.cycle();
+    h.step(phase);
+    uint64_t previous = 0;
+    while (true) {
+      uint64_t handshake = 0;
+      const uint32_t status = timed_read(h, kRegStatus, handshake);
+      if (previous) spacing = unsigned(handshake - previous);
+      previous = handshake;
+      const uint64_t at = handshake - release;
+      if (status & kStatusSweeping) {
+        if (!last_set || at > *last_set) last_set = at;
+      } else {
+        if (!first_clear || at < *first_clear) first_clear = at;
+        break;
+      }
+      if (at > 2 * kSweepLimit) h.fail("the sweep did not end");
+    }
+  }
+  if (!last_set || !first_clear || *first_clear != *last_set + 1)
+    h.fail(format("reads of STATUS did not find one boundary (last set %llu, first clear %llu, reads %u apart)",
+                  (unsigned long long)last_set.value_or(0), (unsigned long long)first_clear.value_or(0), spacing));
+  progress(format("the sweep bit reads clear from the read accepted %llu cycles after rst_ni rises, "
+                  "set in the one before", (unsigned long long)*first_clear));
+
+  // Compare with the specification's figure of about 2,100 cycles
+  const uint64_t length = *first_clear;
+  if (length < 2000 || length > 2200) h.fail(format("the sweep lasts about %llu cycles", (unsigned long long)length));
+}
+
+const tb::RegisterTests registration{
+    {"meet_abort_post", "ABORT from five cycles before the completion post to two after it", test_meet_abort_post},
+    {"meet_abort_take", "ABORT around the take, through fetch and validation", test_meet_abort_take},
+    {"meet_enable_take", "ENABLE cleared around a take", test_meet_enable_take},
+    {"meet_events", "an EVENTS clear in the cycle the block sets the bits", test_meet_events},
+    {"meet_cpl_pop", "CPL_POP as the queue fills, a full queue and a wrapped ring", test_meet_cpl_pop},
+    {"meet_ring_submit", "a submit into the full ring around a take", test_meet_ring_submit},
+    {"sweep_length", "the length of the sweep after reset", test_sweep_length},
+};
+
+}  // namespace
+
+}  // namespace bp
