@@ -344,10 +344,63 @@ void test_reset_phases(Harness& h) {
   }
 }
 
+// ABORT in the head table sweep between two rounds, on the bench built with
+// few table numbers, then a job submitted while the sweep still runs
+void test_abort_sweep(Harness& h) {
+  start_engine(h);
+  for (unsigned attempt = 0; attempt < 4; ++attempt) {
+    Plan plan = round_plan(h, 3);
+    place(h, plan);
+    bool hit = false;
+    plan.after_submit = [&](Harness& harness, JobChecker& checker) {
+      // Poll STATUS until the job sweeps or ends
+      while (true) {
+        const uint32_t status = harness.read_reg(kRegStatus);
+        if ((status & kStatusBusy) && (status & kStatusSweeping)) break;
+        if (completions_waiting(harness)) return;
+      }
+      hit = true;
+      plan.forced_status = lhj_bp::kStatusAborted;
+      plan.rounds_low = 1;
+      checker.ends_in_error = true;
+      progress(format("[%llu] the job sweeps between rounds; ABORT", (unsigned long long)harness.cycle()));
+      checker.abort_at(tb::timed_write(harness, kRegControl, kControlEnable | kControlAbort));
+
+      // The completion must be posted by the end of the sweep
+      while (!completions_waiting(harness))
+        if (!(harness.read_reg(kRegStatus) & kStatusSweeping) && !completions_waiting(harness))
+          harness.fail("the sweep ended before the completion of the aborted job");
+    };
+    run_plan(h, plan);
+    if (!hit) {
+      progress("the job ended without a sweep between its rounds; next attempt");
+      continue;
+    }
+
+    // A job submitted during a sweep waits for its end
+    Plan next = make_plan(h, 900, 1500, 3, 0, true);
+    place(h, next);
+    next.after_submit = [&](Harness& harness, JobChecker& checker) {
+      if (!(harness.read_reg(kRegStatus) & kStatusSweeping)) {
+        progress("the sweep ended before the next job was submitted");
+        return;
+      }
+      while (harness.read_reg(kRegStatus) & kStatusSweeping) {
+      }
+      if (checker.reads) harness.fail("the next job read memory before the sweep ended");
+      progress(format("[%llu] the next job waited for the end of the sweep", (unsigned long long)harness.cycle()));
+    };
+    run_plan(h, next);
+    return;
+  }
+  h.fail("no job swept between its rounds");
+}
+
 const tb::RegisterTests registration{
     {"errors_round0", "read and write errors and aborts in each phase of round 0", test_errors_round0},
     {"errors_round1", "read and write errors and aborts in each phase of round 1", test_errors_round1},
     {"reset_phases", "reset in each phase of both rounds, then a job over the stale buckets", test_reset_phases},
+    {"abort_sweep", "ABORT in the sweep between rounds, on the bench with few table numbers", test_abort_sweep},
     {"chain_resume", "a resume page whose count no longer reaches the resume point", test_chain_resume},
 };
 

@@ -548,6 +548,129 @@ void test_sweep_length(Harness& h) {
   if (length < 2000 || length > 2200) h.fail(format("the sweep lasts about %llu cycles", (unsigned long long)length));
 }
 
+// Errors that meet each other, an ABORT or a malformed header in one cycle
+void test_meet_errors(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+
+  // A dense build side and a chained probe side whose fourth header counts zero
+  // tuples, read while the records of the first pages are written
+  Plan plan = make_plan(h, 600, 2000, 3, 0, true);
+  plan.job.bits = 8;
+  plan.probe.chain = true;
+  plan.probe.chain_spec.fault = ChainFault::ZeroCount;
+  plan.probe.chain_spec.fault_page = 3;
+  place(h, plan);
+  if (!plan.probe.bad_header) h.fail("the probe chain has no malformed header");
+
+  struct Shot {
+    bool read = false, write = false;
+    std::optional<long> error_from;
+    std::optional<long> abort_at;
+    // Hold the write responses for a while before the error, so that one is presented in its cycle
+    bool gather = false;
+  };
+  struct Seen {
+    long found = 0;
+    long fired = -1;
+    uint8_t status = 0;
+  };
+  // Expected code: the first of the error, the malformed header and the abort,
+  // with the error first in its own cycle and the read error first among errors
+  auto first_code = [](const Shot& shot, long fired, long found, bool has_abort, long abort) {
+    long best = found;
+    uint8_t code = lhj_bp::kStatusChainError;
+    if (fired >= 0 && (fired < best || (fired == best && shot.read))) best = fired, code = shot.read ? lhj_bp::kStatusReadError : lhj_bp::kStatusWriteError;
+    if (has_abort && abort < best) code = lhj_bp::kStatusAborted;
+    return code;
+  };
+  long found = -1;
+  auto trial = [&](const Shot& shot) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    h.write_reg(kRegControl, kControlEnable);
+    Seen seen;
+    bool header_open = false;
+    uint64_t header_beat = 0;
+    plan.forced_status = lhj_bp::kStatusChainError;
+    plan.rounds_low = plan.rounds_high = 1;
+    plan.after_submit = [&](Harness& harness, JobChecker& checker) {
+      auto previous = harness.monitor;
+      harness.monitor = [&, previous](const tb::PortSample& s, uint64_t cycle) {
+        previous(s, cycle);
+        if (s.ar_valid && s.ar_ready && s.ar_id == 15 && s.ar_addr == plan.probe.bad_header) header_open = true;
+        if (header_open && s.r_valid && s.r_ready && s.r_id == 15 && !header_beat) header_beat = cycle;
+        if (shot.gather && cycle + 24 == base + uint64_t(*shot.error_from)) harness.hbm.hold_b = true;
+        if (shot.gather && cycle + 1 == base + uint64_t(*shot.error_from)) harness.hbm.hold_b = false;
+      };
+      if (shot.error_from) {
+        tb::TimedError& timed = harness.hbm.timed;
+        timed = tb::TimedError{};
+        timed.armed = true;
+        timed.from_cycle = base + uint64_t(*shot.error_from);
+        timed.on_read = shot.read;
+        timed.on_write = shot.write;
+      }
+      if (shot.abort_at) checker.abort_at(write_at(harness, kRegControl, kControlEnable | kControlAbort,
+                                                   base + uint64_t(*shot.abort_at), lag));
+      // Wait past the check of the header, which an earlier error may keep from being read
+      const uint64_t limit = harness.cycle() + 200000;
+      while (found < 0 ? !header_beat || harness.cycle() < header_beat + 8 : harness.cycle() < base + found + 8)
+        if (harness.cycle() > limit) harness.fail("the malformed header was never read"); else harness.step();
+      seen.found = header_beat ? long(header_beat + 4 - base) : LONG_MAX;
+      if (harness.hbm.timed.fired) seen.fired = long(harness.hbm.timed.fired_cycle - base);
+      plan.forced_status = first_code(shot, seen.fired, seen.found, bool(shot.abort_at), shot.abort_at.value_or(0));
+    };
+    const RunResult result = run_plan(h, plan);
+    h.hbm.timed = tb::TimedError{};
+    seen.status = result.completion.status;
+    return seen;
+  };
+
+  // Find the cycle in which the header is found, then place errors around it
+  found = trial({}).found;
+  progress(format("malformed header found %ld cycles after the reset", found));
+  for (long offset = -1; offset <= 1; ++offset)
+    for (bool read : {true, false}) {
+      Shot shot;
+      shot.read = read;
+      shot.write = !read;
+      shot.error_from = found + offset;
+      shot.gather = !read;
+      const Seen seen = trial(shot);
+      progress(format("case: %s error from %ld cycles of the header check, sent at %ld: status 0x%02x",
+                      read ? "read" : "write", offset, seen.fired - found, seen.status));
+      if (seen.found != found) h.fail("the header was found in another cycle than in the run without errors");
+      if (seen.fired != found + offset)
+        h.fail(format("no %s response in the cycle the header is found", read ? "read" : "write"));
+    }
+
+  // A read error and a write error in one cycle, well before the header
+  Shot both;
+  both.read = both.write = true;
+  both.error_from = found - 300;
+  const Seen pair = trial(both);
+  progress(format("case: read and write error together at %ld: status 0x%02x", pair.fired - found, pair.status));
+
+  // ABORT in the cycle an error response is accepted, and one cycle either side
+  for (bool read : {true, false}) {
+    Shot error;
+    error.read = read;
+    error.write = !read;
+    error.error_from = found - 200;
+    const long fired = trial(error).fired;
+    if (fired < 0) h.fail("the error was never sent");
+    for (long offset = -1; offset <= 1; ++offset) {
+      Shot shot = error;
+      shot.abort_at = fired + offset;
+      const Seen seen = trial(shot);
+      progress(format("case: ABORT %ld cycles from a %s error: status 0x%02x", offset, read ? "read" : "write",
+                      seen.status));
+      if (seen.fired != fired) h.fail("the error moved when the abort was added");
+    }
+  }
+}
+
 const tb::RegisterTests registration{
     {"meet_abort_post", "ABORT from five cycles before the completion post to two after it", test_meet_abort_post},
     {"meet_abort_take", "ABORT around the take, through fetch and validation", test_meet_abort_take},
@@ -555,6 +678,7 @@ const tb::RegisterTests registration{
     {"meet_events", "an EVENTS clear in the cycle the block sets the bits", test_meet_events},
     {"meet_cpl_pop", "CPL_POP as the queue fills, a full queue and a wrapped ring", test_meet_cpl_pop},
     {"meet_ring_submit", "a submit into the full ring around a take", test_meet_ring_submit},
+    {"meet_errors", "errors, a malformed header and ABORT in one cycle", test_meet_errors},
     {"sweep_length", "the length of the sweep after reset", test_sweep_length},
 };
 
