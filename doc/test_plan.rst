@@ -583,6 +583,62 @@ and two without it on each build, 200 jobs in all. A longer run outside CI is, f
      - the same on the paged build, with random page sizes and ring levels
      - every job field, errors, aborts, resets, paged build
 
+Engine errors and meeting tests
+-------------------------------
+
+The build-and-probe engine's error and meeting tests run at the ports of
+``lhj_bp_top`` in its own testbench (the engine testbench README describes how
+they find phases and cycles). They are entries of ``dv/tests/bp_tests.txt``,
+and ``errors_round1``, ``reset_phases`` and ``abort_sweep`` also run on the
+bench built with ``TABLE_NUMBERS`` at 3 from ``dv/tests/bp_sweep_tests.txt``.
+Every failed or aborted job is followed by a clean job over the same buckets,
+whose probes carry the build keys of the failed job, so that a table entry
+left behind or a table number used twice shows as a wrong record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``errors_round0``, ``errors_round1``
+     - read SLVERR and DECERR, write SLVERR and DECERR and ``ABORT`` in the build phase, the probe phase, the wait for the deferred list's responses and on the last response, in round 0 or round 1. The status, the exact rounds, no new ARVALID or AWVALID from the cycle the specification gives, and no read or write open at the completion.
+     - Errors and abort
+   * - ``chain_resume``
+     - the resume page of a build chain changed between rounds, which must give ``CHAIN_ERROR`` with two rounds, cut four cycles after the header's first beat
+     - Page chains
+   * - ``reset_phases``
+     - a reset in each phase of round 0 and round 1, in fetch and validation and in the wait for the last response, a write presented in the first cycle after the reset, the reset values, and a clean job
+     - Reset
+   * - ``abort_sweep``
+     - ``ABORT`` in a sweep before a first round (0 rounds) and between rounds, with ``ABORTED`` posted before ``STATUS`` shows the sweep ended
+     - Where requests meet, sweep row
+   * - ``meet_abort_post``
+     - ``ABORT`` at every offset from 5 cycles before the post to 2 after it. ``ABORTED`` for 3 or more cycles before, ``OK`` from 2 cycles before, and the next job clean.
+     - Where requests meet, post row and idle abort
+   * - ``meet_abort_take``
+     - ``ABORT`` before the ``ENABLE`` write, and at every offset from 1 to 14 cycles after the take it starts. ``OK`` before, ``ABORTED`` after, with no memory request when the cut comes before the first read. An invalid job keeps its code at every offset, and each of the eight codes keeps it with the abort one cycle after the take.
+     - Where requests meet, fetch and validation row, Validation
+   * - ``meet_enable_take``
+     - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
+     - Where requests meet, ``ENABLE`` and take rows
+   * - ``meet_events``
+     - the delay of an ``EVENTS`` clear from ``irq_o``, then the clear of bits 0 and 1 from 2 cycles before to 2 after the cycle an ``OUTPUT_FULL`` job sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` follows.
+     - Where requests meet, ``EVENTS`` row
+   * - ``meet_cpl_pop``
+     - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.
+     - Where requests meet, ``CPL_POP`` row, Completion
+   * - ``meet_ring_submit``
+     - a submit into the full ring after the take that an ``ENABLE`` write starts, which must be accepted
+     - Where requests meet, submit row
+   * - ``meet_errors``
+     - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side
+     - Where requests meet, error rows
+   * - ``sweep_length``
+     - ``STATUS`` read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended
+     - Reset
+
 Fabric hooks
 ------------
 

@@ -139,6 +139,19 @@ void hold_round_writes(Harness& h, PhaseWatch& watch, const Plan& plan, const lh
                   h.checker.writes_in_flight()));
 }
 
+// Run a clean job over the buckets of a failed one, whose probes carry its build keys
+void run_clean_after(Harness& h, const Plan& failed) {
+  Plan clean = make_plan(h, 900, 1500, 3, 0, true);
+  clean.job.bits = failed.job.bits;
+  clean.job.shift = failed.job.shift;
+  for (size_t i = 0; i < clean.probe.tuples.size(); i += 2) {
+    const Bytes& old_tuple = failed.build.tuples[h.rng.below(failed.build.tuples.size())];
+    std::copy(old_tuple.begin(), old_tuple.begin() + 8, clean.probe.tuples[i].begin());
+  }
+  place(h, clean);
+  run_plan(h, clean);
+}
+
 // Run one case and the clean job after it
 void run_case(Harness& h, const Case& c) {
   unsigned rounds = std::max(c.round + 1, 2u);
@@ -197,16 +210,7 @@ void run_case(Harness& h, const Case& c) {
   if (h.checker.reads_in_flight() || h.checker.writes_in_flight())
     h.fail("reads or writes still open after the completion");
 
-  // Run a clean job over the same buckets, whose probes carry the keys of the failed job
-  Plan clean = make_plan(h, 900, 1500, 3, 0, true);
-  clean.job.bits = plan.job.bits;
-  clean.job.shift = plan.job.shift;
-  for (size_t i = 0; i < clean.probe.tuples.size(); i += 2) {
-    const Bytes& old_tuple = plan.build.tuples[h.rng.below(plan.build.tuples.size())];
-    std::copy(old_tuple.begin(), old_tuple.begin() + 8, clean.probe.tuples[i].begin());
-  }
-  place(h, clean);
-  run_plan(h, clean);
+  run_clean_after(h, plan);
 }
 
 // Every kind in every phase of one round
@@ -330,25 +334,17 @@ void test_reset_phases(Harness& h) {
       if (h.read_reg(offset)) h.fail(format("%s is not zero after the reset", name));
     if (h.read_reg(kRegIrqEnable) != kEventCompletion) h.fail("the write in the first cycle after the reset was lost");
 
-    // Join over the same buckets with probes that carry the old keys
     start_engine(h);
-    Plan clean = make_plan(h, 900, 1500, 3, 0, true);
-    clean.job.bits = plan.job.bits;
-    clean.job.shift = plan.job.shift;
-    for (size_t i = 0; i < clean.probe.tuples.size(); i += 2) {
-      const Bytes& old_tuple = plan.build.tuples[h.rng.below(plan.build.tuples.size())];
-      std::copy(old_tuple.begin(), old_tuple.begin() + 8, clean.probe.tuples[i].begin());
-    }
-    place(h, clean);
-    run_plan(h, clean);
+    run_clean_after(h, plan);
   }
 }
 
-// ABORT in the head table sweep between two rounds, on the bench built with
-// few table numbers, then a job submitted while the sweep still runs
+// ABORT in the head table sweeps that a job runs before a round, on the bench
+// built with few table numbers, each followed by a job submitted while the sweep runs
 void test_abort_sweep(Harness& h) {
   start_engine(h);
-  for (unsigned attempt = 0; attempt < 4; ++attempt) {
+  bool between = false, before = false;
+  for (unsigned attempt = 0; attempt < 8 && !(between && before); ++attempt) {
     Plan plan = round_plan(h, 3);
     place(h, plan);
     bool hit = false;
@@ -360,10 +356,14 @@ void test_abort_sweep(Harness& h) {
         if (completions_waiting(harness)) return;
       }
       hit = true;
+      const bool first = !checker.saw_build_read;
+      (first ? before : between) = true;
       plan.forced_status = lhj_bp::kStatusAborted;
-      plan.rounds_low = 1;
+      plan.rounds_low = first ? 0 : 1;
+      plan.rounds_high = first ? 0 : 3;
       checker.ends_in_error = true;
-      progress(format("[%llu] the job sweeps between rounds; ABORT", (unsigned long long)harness.cycle()));
+      progress(format("[%llu] the job sweeps %s; ABORT", (unsigned long long)harness.cycle(),
+                      first ? "before its first round" : "between rounds"));
       checker.abort_at(tb::timed_write(harness, kRegControl, kControlEnable | kControlAbort));
 
       // The completion must be posted by the end of the sweep
@@ -373,11 +373,11 @@ void test_abort_sweep(Harness& h) {
     };
     run_plan(h, plan);
     if (!hit) {
-      progress("the job ended without a sweep between its rounds; next attempt");
+      progress("the job ran without a sweep");
       continue;
     }
 
-    // A job submitted during a sweep waits for its end
+    // A job submitted during the sweep waits for its end
     Plan next = make_plan(h, 900, 1500, 3, 0, true);
     place(h, next);
     next.after_submit = [&](Harness& harness, JobChecker& checker) {
@@ -391,9 +391,8 @@ void test_abort_sweep(Harness& h) {
       progress(format("[%llu] the next job waited for the end of the sweep", (unsigned long long)harness.cycle()));
     };
     run_plan(h, next);
-    return;
   }
-  h.fail("no job swept between its rounds");
+  if (!between || !before) h.fail("no sweep met an abort both before a first round and between rounds");
 }
 
 const tb::RegisterTests registration{

@@ -129,7 +129,7 @@ void test_meet_abort_take(Harness& h) {
     const uint64_t base = fresh(h, kEventCompletion);
     Result result;
     Marks marks;
-    const bool valid = job.job.bits != 0;
+    const bool valid = lhj_bp::validate(job.job) == lhj_bp::kStatusOk;
     job.after_submit = [&](Harness& harness, JobChecker& checker) {
       marks.watch(harness);
       WriteTimer timer(harness);
@@ -201,6 +201,29 @@ void test_meet_abort_take(Harness& h) {
   for (long offset = 1; offset <= invalid_post + 2; ++offset) {
     const Result result = trial(invalid, offset, LONG_MAX);
     if (result.reads || result.writes) h.fail("the invalid job touched memory");
+  }
+
+  // Every validation code, with the abort in the cycle after the take
+  const std::pair<const char*, void (*)(lhj_bp::Job&)> spoilers[] = {
+      {"bucket bits 0", [](lhj_bp::Job& j) { j.bits = 0; }},
+      {"build size code 5", [](lhj_bp::Job& j) { j.build_code = 5; }},
+      {"unaligned page chain", [](lhj_bp::Job& j) { j.probe_chain = true, j.probe_addr |= 0x840; }},
+      {"unaligned output", [](lhj_bp::Job& j) { j.out_addr += 32; }},
+      {"unaligned overflow", [](lhj_bp::Job& j) { j.ovf_addr += 16; }},
+      {"even constant", [](lhj_bp::Job& j) { j.hash_mode = true, j.hash_const &= ~1ull; }},
+      {"output past 2^48", [](lhj_bp::Job& j) { j.out_addr = (1ull << 48) - 64, j.out_capacity = 65; }},
+      {"overflow too short", [](lhj_bp::Job& j) { j.build_count = 40000, j.ovf_length = 2 * j.region_bytes() - 64; }},
+  };
+  uint8_t code = lhj_bp::kStatusBadBits;
+  for (const auto& [name, spoil] : spoilers) {
+    Plan bad = plan;
+    spoil(bad.job);
+    bad.job.tag = uint16_t(plan.job.tag + 2 + code);
+    if (lhj_bp::validate(bad.job) != code) h.fail(format("the model gives %s code 0x%02x", name, lhj_bp::validate(bad.job)));
+    progress(format("case: %s with an ABORT in the cycle after the take, expect 0x%02x", name, code));
+    const Result result = trial(bad, 1, LONG_MAX);
+    if (result.reads || result.writes) h.fail("the invalid job touched memory");
+    ++code;
   }
 }
 
