@@ -630,7 +630,7 @@ left behind or a table number used twice shows as a wrong record.
      - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.
      - Where requests meet, ``CPL_POP`` row, Completion
    * - ``meet_ring_submit``
-     - a submit into the full ring after the take that an ``ENABLE`` write starts, which must be accepted
+     - a submit into the full ring one cycle after the take that an ``ENABLE`` write starts, which must be accepted, then a full ring behind a running job and a submit at every offset from 2 cycles before to 4 after its post. The submit must be dropped up to the cycle before the take that the post starts (one cycle after the post, as ``meet_enable_take`` finds) and accepted from that take on, with the change found exactly once.
      - Where requests meet, submit row
    * - ``meet_errors``
      - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side

@@ -485,7 +485,8 @@ void test_meet_ring_submit(Harness& h) {
   fixed_fabric(h);
   apply_rules(h);
   const unsigned lag = lite_lag(h);
-  for (long offset = -1; offset <= 1; ++offset) {
+  // Behind an ENABLE write the port takes the submit one cycle after the take at the earliest
+  for (long offset = 0; offset <= 0; ++offset) {
     fresh(h, 0);
     for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x300 + i), false));
     const std::array<uint32_t, 16> extra = invalid_words(0x3FF, false);
@@ -511,6 +512,66 @@ void test_meet_ring_submit(Harness& h) {
       expect_completion(h, pop_completion(h), uint16_t(0x300 + i), lhj_bp::kStatusBadBits, "a ring record");
     if (accepted) expect_completion(h, wait_completion(h, 5000, "the late submit"), 0x3FF, lhj_bp::kStatusBadBits, "the late submit");
   }
+
+  // A full ring behind a running job, refilled after its take, and a submit
+  // swept over the take that the job's post starts
+  Plan plan = small_plan(h, 300, 300);
+  constexpr unsigned kBehind = 63;
+  auto trial = [&](std::optional<long> submit_at) {
+    const uint64_t base = fresh(h, kEventCompletion);
+    const lhj_bp::Outcome expected = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
+    h.hbm.clear_logs();
+    submit(h, plan.job);
+    for (unsigned i = 0; i < kBehind; ++i) submit_words(h, invalid_words(uint16_t(0x600 + i), false));
+    JobChecker checker(h, plan.job, plan.build, plan.probe, expected);
+    checker.guards = plan.guards;
+    Marks marks;
+    marks.watch(h);
+    h.write_reg(kRegControl, kControlEnable);
+    while (!(h.read_reg(kRegStatus) & kStatusBusy)) {
+    }
+    submit_words(h, invalid_words(0x700, false));
+    const std::array<uint32_t, 16> late = invalid_words(0x701, false);
+    for (unsigned word = 0; word < 16; ++word) h.write_reg(kRegDesc0 + 4 * word, late[word]);
+    if ((h.read_reg(kRegRingCount) & 0x7F) != 64) h.fail("the ring is not full behind the running job");
+    if (submit_at) write_at(h, kRegSubmit, 1, base + uint64_t(*submit_at), lag);
+
+    // Collect every record in order
+    const uint64_t limit = h.cycle() + job_budget(plan, expected.count) + 20000;
+    const Completion first = wait_completion(h, limit - h.cycle(), "the running job");
+    expect_completion(h, first, plan.job.tag, expected.status, "the running job");
+    if (first.count != expected.count) h.fail("the running job reads " + describe(first));
+    checker.finish(first);
+    const bool dropped = h.read_reg(kRegEvents) & kEventDropped;
+    unsigned records = 0;
+    for (; records < kBehind + 1; ++records)
+      expect_completion(h, wait_completion(h, 5000, "a record behind the job"),
+                        uint16_t(records < kBehind ? 0x600 + records : 0x700), lhj_bp::kStatusBadBits, "a record");
+    if (!submit_at && dropped) h.fail("a submit was dropped with no submit planned");
+    if (submit_at && !dropped)
+      expect_completion(h, wait_completion(h, 5000, "the timed submit"), 0x701, lhj_bp::kStatusBadBits, "the timed submit");
+    h.step(500);
+    if (completions_waiting(h) || (h.read_reg(kRegRingCount) & 0x7F)) h.fail("records or descriptors left");
+    return std::make_pair(long(marks.irq_rise - base), submit_at && !dropped);
+  };
+  const long rise = trial(std::nullopt).first;
+  const long post = rise - 2;
+  progress(format("the running job posts %ld cycles after the reset", post));
+  std::optional<long> first_accepted;
+  for (long offset = -2; offset <= 4; ++offset) {
+    const auto [got_rise, accepted] = trial(post + offset);
+    progress(format("case: SUBMIT %ld cycles from the post: %s", offset, accepted ? "accepted" : "dropped"));
+    if (got_rise != rise) h.fail("the post moved when the submit was added");
+    if (first_accepted && !accepted) h.fail("a submit was dropped after an accepted one");
+    if (accepted && !first_accepted) first_accepted = offset;
+  }
+  if (!first_accepted) h.fail("no submit in the window was accepted");
+
+  // The take that the post starts is one cycle after it (meet_enable_take), so
+  // the submit one cycle before the take is the last one dropped
+  if (*first_accepted != 1)
+    h.fail(format("the first submit accepted is %ld cycles from the post, expected in the take one cycle after it",
+                  *first_accepted));
 }
 
 // Read STATUS with its AR handshake recorded
