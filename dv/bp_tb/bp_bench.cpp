@@ -102,6 +102,14 @@ void submit_words(tb::Harness& h, const std::array<uint32_t, 16>& words) {
   h.write_reg(kRegSubmit, 1);
 }
 
+std::array<uint32_t, 16> invalid_descriptor(uint16_t tag, bool irq) {
+  lhj_bp::Job job;
+  job.bits = 0;
+  job.tag = tag;
+  job.irq = irq;
+  return job.descriptor();
+}
+
 // Descriptor words as the bench encodes them, to cross-check the model's encoder
 static std::array<uint32_t, 16> encode(const lhj_bp::Job& job) {
   std::array<uint32_t, 16> words{};

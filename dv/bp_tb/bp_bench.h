@@ -81,6 +81,8 @@ void place(tb::Harness& h, Plan& plan);
 // Descriptor words, and completion records read through the registers
 void submit(tb::Harness& h, const lhj_bp::Job& job);
 void submit_words(tb::Harness& h, const std::array<uint32_t, 16>& words);
+// A descriptor that fails validation on its bucket bits, so it touches no memory
+std::array<uint32_t, 16> invalid_descriptor(uint16_t tag, bool irq);
 unsigned completions_waiting(tb::Harness& h);
 Completion pop_completion(tb::Harness& h);
 Completion wait_completion(tb::Harness& h, uint64_t timeout, const std::string& what);

@@ -25,15 +25,6 @@ void expect_irq(Harness& h, bool want, const char* when) {
   if (h.sample().irq != want) h.fail(format("irq_o is %d %s", int(h.sample().irq), when));
 }
 
-// A descriptor that fails validation on its bucket bits, so it touches no memory
-std::array<uint32_t, 16> bad_bits_words(uint16_t tag, bool irq) {
-  lhj_bp::Job job;
-  job.bits = 0;
-  job.tag = tag;
-  job.irq = irq;
-  return job.descriptor();
-}
-
 void test_regs(Harness& h) {
   apply_rules(h);
 
@@ -103,11 +94,11 @@ void test_events_irq(Harness& h) {
     if (h.cycle() > sweep_limit) h.fail("sweep after reset did not end");
 
   // Fill the ring while disabled, then drop one more submit
-  for (unsigned i = 0; i < 64; ++i) submit_words(h, bad_bits_words(uint16_t(0x100 + i), i % 2));
+  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x100 + i), i % 2));
   expect(h, kRegRingCount, 0x7F, 64, "RING_COUNT with the ring full");
   expect(h, kRegEvents, ~0u, 0, "EVENTS before the dropped submit");
   expect_irq(h, false, "with nothing enabled");
-  submit_words(h, bad_bits_words(0x999, true));
+  submit_words(h, invalid_descriptor(0x999, true));
   expect(h, kRegRingCount, 0x7F, 64, "RING_COUNT after a dropped submit");
   expect(h, kRegEvents, ~0u, kEventDropped, "EVENTS after a dropped submit");
   expect_irq(h, false, "with the dropped event masked");
@@ -139,7 +130,7 @@ void test_events_irq(Harness& h) {
 
   // Run a job without the interrupt flag
   h.write_reg(kRegIrqEnable, kEventCompletion);
-  submit_words(h, bad_bits_words(0x42, false));
+  submit_words(h, invalid_descriptor(0x42, false));
   const Completion c = wait_completion(h, 5000, "an invalid job");
   if (c.tag != 0x42 || c.status != lhj_bp::kStatusBadBits) h.fail("completion " + describe(c));
   expect(h, kRegEvents, ~0u, kEventError, "EVENTS after a job without the interrupt flag");

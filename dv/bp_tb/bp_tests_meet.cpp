@@ -27,15 +27,6 @@ Plan small_plan(Harness& h, uint32_t build, uint32_t probe) {
   return plan;
 }
 
-// A descriptor that fails validation on its bucket bits and touches no memory
-std::array<uint32_t, 16> invalid_words(uint16_t tag, bool irq) {
-  lhj_bp::Job job;
-  job.bits = 0;
-  job.tag = tag;
-  job.irq = irq;
-  return job.descriptor();
-}
-
 // Reset, enable the given interrupts and wait for the sweep, with ENABLE clear
 uint64_t fresh(Harness& h, uint32_t irq_enable) {
   const uint64_t base = restart(h);
@@ -159,8 +150,7 @@ void test_meet_abort_take(Harness& h) {
     };
     job.forced_status = -1;
     job.rounds_low = job.rounds_high = -1;
-    const RunResult run = run_plan(h, job);
-    (void)run;
+    run_plan(h, job);
     result.first_ar = marks.first_ar;
     result.irq = marks.irq_rise;
     result.reads = h.hbm.reads().size();
@@ -240,7 +230,7 @@ void test_meet_enable_take(Harness& h) {
   {
     fresh(h, kEventCompletion);
     plan.after_submit = [&](Harness& harness, JobChecker&) {
-      submit_words(harness, invalid_words(last_tag, false));
+      submit_words(harness, invalid_descriptor(last_tag, false));
       WriteTimer timer(harness);
       const uint64_t enable_at = harness.cycle() + lag + 4;
       timer.plan(kRegControl, kControlEnable, enable_at - lag);
@@ -266,11 +256,11 @@ void test_meet_enable_take(Harness& h) {
   auto trial = [&](std::optional<long> clear_at, std::optional<long> abort_at, bool aborted) {
     const uint64_t base = fresh(h, kEventCompletion);
     Result result;
-    submit_words(h, invalid_words(first_tag, true));
+    submit_words(h, invalid_descriptor(first_tag, true));
     const lhj_bp::Outcome expected = lhj_bp::run(valid.job, [&](uint64_t addr) { return h.memory.read(addr); });
     h.hbm.clear_logs();
     submit(h, valid.job);
-    submit_words(h, invalid_words(last_tag, false));
+    submit_words(h, invalid_descriptor(last_tag, false));
     Marks marks;
     std::optional<JobChecker> checker;
     checker.emplace(h, valid.job, valid.build, valid.probe, expected);
@@ -344,7 +334,7 @@ void test_meet_events(Harness& h) {
   // Measure from irq_o how many cycles after its handshake a clear takes effect
   fresh(h, bits);
   h.write_reg(kRegControl, kControlEnable);
-  submit_words(h, invalid_words(0x78, true));
+  submit_words(h, invalid_descriptor(0x78, true));
   wait_completion(h, 5000, "an invalid job");
   h.step(4);
   if (!h.sample().irq) h.fail("irq_o low with the completion and error events set");
@@ -414,7 +404,7 @@ void test_meet_cpl_pop(Harness& h) {
 
   auto trial = [&](std::optional<long> pop_at) {
     const uint64_t base = fresh(h, kEventCompletion);
-    for (unsigned i = 0; i < kFill; ++i) submit_words(h, invalid_words(uint16_t(0x200 + i), false));
+    for (unsigned i = 0; i < kFill; ++i) submit_words(h, invalid_descriptor(uint16_t(0x200 + i), false));
     const lhj_bp::Outcome expected = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
     h.hbm.clear_logs();
     submit(h, plan.job);
@@ -452,20 +442,20 @@ void test_meet_cpl_pop(Harness& h) {
 
   // Fill the queue and the ring, drop a submit, and let pops release the takes
   fresh(h, 0);
-  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x100 + i), false));
-  submit_words(h, invalid_words(0x999, false));
+  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x100 + i), false));
+  submit_words(h, invalid_descriptor(0x999, false));
   if ((h.read_reg(kRegEvents) & kEventDropped) == 0) h.fail("a submit into the full ring was not dropped");
   h.write_reg(kRegEvents, kEventDropped);
   h.write_reg(kRegControl, kControlEnable);
   const uint64_t limit = h.cycle() + 20000;
   while (completions_waiting(h) < 64)
     if (h.cycle() > limit) h.fail("64 invalid jobs did not complete");
-  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x140 + i), false));
+  for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x140 + i), false));
   h.step(kIdleWait);
   if ((h.read_reg(kRegRingCount) & 0x7F) != 64 || completions_waiting(h) != 64 ||
       (h.read_reg(kRegStatus) & kStatusBusy))
     h.fail("a descriptor was taken while the completion queue was full");
-  submit_words(h, invalid_words(0x998, false));
+  submit_words(h, invalid_descriptor(0x998, false));
   if ((h.read_reg(kRegEvents) & kEventDropped) == 0) h.fail("a submit into the wrapped full ring was not dropped");
   progress("queue and ring full after the wrap; popping");
   for (unsigned i = 0; i < 128; ++i) {
@@ -488,8 +478,8 @@ void test_meet_ring_submit(Harness& h) {
   // Behind an ENABLE write the port takes the submit one cycle after the take at the earliest
   for (long offset = 0; offset <= 0; ++offset) {
     fresh(h, 0);
-    for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_words(uint16_t(0x300 + i), false));
-    const std::array<uint32_t, 16> extra = invalid_words(0x3FF, false);
+    for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x300 + i), false));
+    const std::array<uint32_t, 16> extra = invalid_descriptor(0x3FF, false);
     for (unsigned word = 0; word < 16; ++word) h.write_reg(kRegDesc0 + 4 * word, extra[word]);
     WriteTimer timer(h);
     const uint64_t enable_at = h.cycle() + lag + 4;
@@ -522,7 +512,7 @@ void test_meet_ring_submit(Harness& h) {
     const lhj_bp::Outcome expected = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
     h.hbm.clear_logs();
     submit(h, plan.job);
-    for (unsigned i = 0; i < kBehind; ++i) submit_words(h, invalid_words(uint16_t(0x600 + i), false));
+    for (unsigned i = 0; i < kBehind; ++i) submit_words(h, invalid_descriptor(uint16_t(0x600 + i), false));
     JobChecker checker(h, plan.job, plan.build, plan.probe, expected);
     checker.guards = plan.guards;
     Marks marks;
@@ -530,8 +520,8 @@ void test_meet_ring_submit(Harness& h) {
     h.write_reg(kRegControl, kControlEnable);
     while (!(h.read_reg(kRegStatus) & kStatusBusy)) {
     }
-    submit_words(h, invalid_words(0x700, false));
-    const std::array<uint32_t, 16> late = invalid_words(0x701, false);
+    submit_words(h, invalid_descriptor(0x700, false));
+    const std::array<uint32_t, 16> late = invalid_descriptor(0x701, false);
     for (unsigned word = 0; word < 16; ++word) h.write_reg(kRegDesc0 + 4 * word, late[word]);
     if ((h.read_reg(kRegRingCount) & 0x7F) != 64) h.fail("the ring is not full behind the running job");
     if (submit_at) write_at(h, kRegSubmit, 1, base + uint64_t(*submit_at), lag);
