@@ -624,7 +624,7 @@ left behind or a table number used twice shows as a wrong record.
      - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
      - Where requests meet, ``ENABLE`` and take rows
    * - ``meet_events``
-     - the delay of an ``EVENTS`` clear from ``irq_o``, then the clear of bits 0 and 1 from 2 cycles before to 2 after the cycle an ``OUTPUT_FULL`` job sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` follows.
+     - the delay of an ``EVENTS`` clear from ``irq_o``, then the clear of bits 0 and 1 from 2 cycles before to 2 after the cycle an ``OUTPUT_FULL`` job sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` follows. Bit 2 is set three cycles after the handshake of a dropped submit, so its meeting clear would need a write one cycle after the submit, which the register port does not take. The test prints this instead of meeting bit 2.
      - Where requests meet, ``EVENTS`` row
    * - ``meet_cpl_pop``
      - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.

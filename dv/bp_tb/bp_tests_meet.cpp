@@ -390,6 +390,44 @@ void test_meet_events(Harness& h) {
       const bool irq_after = trace.size() > 2 && trace[2];
       if (trace.empty() || !trace[0] || irq_after != kept) h.fail("irq_o does not follow EVENTS");
     }
+
+    // Clear bit 2 around the cycle a submit into the full ring sets it
+    auto dropped = [&](std::optional<long> clear_at) {
+      const uint64_t base = fresh(h, kEventDropped);
+      for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x400 + i), false));
+      bool previous = h.sample().irq;
+      uint64_t rise = 0;
+      h.monitor = [&](const tb::PortSample& sample, uint64_t cycle) {
+        if (sample.irq && !previous && !rise) rise = cycle;
+        previous = sample.irq;
+      };
+      WriteTimer timer(h);
+      const uint64_t submit_at = h.cycle() + lag + 4;
+      timer.plan(kRegSubmit, 1, submit_at - lag);
+      if (clear_at) timer.plan(kRegEvents, kEventDropped, base + uint64_t(*clear_at) - lag);
+      timer.finish(400);
+      h.step(20);
+      h.monitor = nullptr;
+      if (timer.write(0).handshake != submit_at) h.fail("the submit missed its cycle");
+      if (clear_at && timer.write(1).handshake != base + uint64_t(*clear_at)) h.fail("the clear missed its cycle");
+      const bool kept = h.read_reg(kRegEvents) & kEventDropped;
+      return std::make_tuple(long(submit_at - base), rise ? long(rise - base) : -1L, kept);
+    };
+    const auto rehearsal = dropped(std::nullopt);
+    const long submit_rel = std::get<0>(rehearsal), drop_rise = std::get<1>(rehearsal);
+    if (drop_rise < 0) h.fail("irq_o did not rise for the dropped submit");
+    const long drop_meet = drop_rise - 1 - effect;
+    progress(format("a dropped submit sets bit 2 %ld cycles after its handshake; a clear at %ld cycles meets it",
+                    drop_rise - 1 - submit_rel, drop_meet - submit_rel));
+    if (drop_meet - 1 - submit_rel < 3) {
+      progress("note: the register port takes no clear that early after the submit, so bit 2 is not met");
+    } else {
+      for (long offset = -1; offset <= 1; ++offset) {
+        const bool kept = std::get<2>(dropped(drop_meet + offset));
+        progress(format("case: bit 2 cleared %ld cycles from the meeting: %s", offset, kept ? "kept" : "cleared"));
+        if (kept != (offset <= 0)) h.fail("bit 2 does not meet its clear as the specification says");
+      }
+    }
   }
 }
 
