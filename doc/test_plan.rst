@@ -605,8 +605,8 @@ left behind or a table number used twice shows as a wrong record.
    * - ``errors_round0``, ``errors_round1``
      - read SLVERR and DECERR, write SLVERR and DECERR and ``ABORT`` in the build phase, the probe phase, the wait for the deferred list's responses and on the last response, in round 0 or round 1. The status, the exact rounds, no new ARVALID or AWVALID from the cycle the specification gives, and no read or write open at the completion.
      - Errors and abort
-   * - ``chain_resume``
-     - the resume page of a build chain changed between rounds, which must give ``CHAIN_ERROR`` with two rounds, cut four cycles after the header's first beat
+   * - ``chain_round1``
+     - a header of the build chain changed after round 0 has read it: the resume page's count short of the resume point or one, a count of zero or above the capacity, size code 5 and an early last-page flag on the page after it, and an unaligned next page or one at 2^48 on the resume page. Each must give ``CHAIN_ERROR`` with two rounds, with no new request from the fifth cycle after the header's first beat.
      - Page chains
    * - ``reset_phases``
      - a reset in each phase of round 0 and round 1, in fetch and validation and in the wait for the last response, a write presented in the first cycle after the reset, the reset values, and a clean job

@@ -229,26 +229,63 @@ void errors_in_round(Harness& h, unsigned round) {
 void test_errors_round0(Harness& h) { errors_in_round(h, 0); }
 void test_errors_round1(Harness& h) { errors_in_round(h, 1); }
 
-// A build chain whose resume page loses the resume point between rounds
-void test_chain_resume(Harness& h) {
+// Build chain headers changed between rounds, so that round 1 reads each kind
+// of malformed header that round 0 read intact
+void test_chain_round1(Harness& h) {
   start_engine(h);
-  for (unsigned trial = 0; trial < 2; ++trial) {
+  enum class Change { ResumeShort, ResumeOne, ZeroCount, OverCount, SizeCode, EarlyLast, NextUnaligned, NextPastEnd };
+  const std::pair<Change, const char*> changes[] = {
+      {Change::ResumeShort, "resume page count ends before the resume point"},
+      {Change::ResumeOne, "resume page count of one"},
+      {Change::ZeroCount, "tuple count zero after the resume page"},
+      {Change::OverCount, "count above the page capacity after the resume page"},
+      {Change::SizeCode, "size code 5 after the resume page"},
+      {Change::EarlyLast, "last-page flag after the resume page"},
+      {Change::NextUnaligned, "unaligned next page on the resume page"},
+      {Change::NextPastEnd, "next page at 2^48 on the resume page"}};
+  for (const auto& [change, name] : changes) {
     Plan plan = round_plan(h, 2);
     plan.build.chain = true;
     place(h, plan);
 
-    // Find the page that holds tuple C
-    const Page* resume = nullptr;
-    for (const Page& page : plan.build.pages)
-      if (page.first <= kWideCapacity && kWideCapacity < page.first + page.count) resume = &page;
-    if (!resume) h.fail("no page holds the resume point");
-    const Page page = *resume;
-    const uint32_t short_count = trial == 0 ? kWideCapacity - page.first : 1;
-    if (short_count == 0) h.fail("the resume point starts its page");
+    // Find the page that holds tuple C and the page after it
+    size_t resume = plan.build.pages.size();
+    for (size_t i = 0; i < plan.build.pages.size(); ++i) {
+      const Page& page = plan.build.pages[i];
+      if (page.first <= kWideCapacity && kWideCapacity < page.first + page.count) resume = i;
+    }
+    if (resume + 2 >= plan.build.pages.size()) h.fail("the chain ends too soon after the resume page");
+    const bool on_resume = change == Change::ResumeShort || change == Change::ResumeOne ||
+                           change == Change::NextUnaligned || change == Change::NextPastEnd;
+    const Page page = plan.build.pages[on_resume ? resume : resume + 1];
+    if (change == Change::ResumeShort && page.first == kWideCapacity) h.fail("the resume point starts its page");
     plan.forced_status = lhj_bp::kStatusChainError;
     plan.rounds_low = plan.rounds_high = 2;
-    progress(format("[%llu] case: resume page %s loses its count, %u to %u, before round 1",
-                    (unsigned long long)h.cycle(), hex(page.addr).c_str(), page.count, short_count));
+    progress(format("[%llu] case: %s, page %s, changed after round 0", (unsigned long long)h.cycle(), name,
+                    hex(page.addr).c_str()));
+
+    // Write the header fields of the change
+    auto write_le = [&](Harness& harness, uint64_t addr, uint64_t value, unsigned bytes) {
+      for (unsigned i = 0; i < bytes; ++i) harness.memory.write(addr + i, uint8_t(value >> (8 * i)));
+    };
+    auto spoil = [&](Harness& harness) {
+      const uint64_t next = uint64_t(harness.memory.read(page.addr)) | uint64_t(harness.memory.read(page.addr + 1)) << 8 |
+                            uint64_t(harness.memory.read(page.addr + 2)) << 16 |
+                            uint64_t(harness.memory.read(page.addr + 3)) << 24 |
+                            uint64_t(harness.memory.read(page.addr + 4)) << 32 |
+                            uint64_t(harness.memory.read(page.addr + 5)) << 40;
+      const uint32_t capacity = ((4096u << page.size_code) - 64) / 64;
+      switch (change) {
+        case Change::ResumeShort: write_le(harness, page.addr + 8, kWideCapacity - page.first, 4); break;
+        case Change::ResumeOne: write_le(harness, page.addr + 8, 1, 4); break;
+        case Change::ZeroCount: write_le(harness, page.addr + 8, 0, 4); break;
+        case Change::OverCount: write_le(harness, page.addr + 8, capacity + 1, 4); break;
+        case Change::SizeCode: harness.memory.write(page.addr + 15, 5); break;
+        case Change::EarlyLast: harness.memory.write(page.addr + 14, harness.memory.read(page.addr + 14) | 1); break;
+        case Change::NextUnaligned: write_le(harness, page.addr, next + 64, 8); break;
+        case Change::NextPastEnd: write_le(harness, page.addr, 1ull << 48, 8); break;
+      }
+    };
 
     PhaseWatch watch(plan);
     plan.after_submit = [&](Harness& harness, JobChecker&) {
@@ -259,11 +296,10 @@ void test_chain_resume(Harness& h) {
       };
       wait_for(harness, 400000, "the probe phase of round 0",
                [&] { return watch.round == 0 && watch.phase == PhaseWatch::Phase::Probe; });
-      for (unsigned i = 0; i < 4; ++i) harness.memory.write(page.addr + 8 + i, uint8_t(short_count >> (8 * i)));
+      spoil(harness);
       plan.build.bad_header = page.addr;
     };
-    const RunResult result = run_plan(h, plan);
-    if (result.completion.rounds != 2) h.fail(format("completion gives %u rounds, expected 2", result.completion.rounds));
+    run_plan(h, plan);
 
     Plan clean = make_plan(h, 900, 1500, 3, 0, true);
     clean.build.chain = true;
@@ -400,7 +436,7 @@ const tb::RegisterTests registration{
     {"errors_round1", "read and write errors and aborts in each phase of round 1", test_errors_round1},
     {"reset_phases", "reset in each phase of both rounds, then a job over the stale buckets", test_reset_phases},
     {"abort_sweep", "ABORT in the sweep between rounds, on the bench with few table numbers", test_abort_sweep},
-    {"chain_resume", "a resume page whose count no longer reaches the resume point", test_chain_resume},
+    {"chain_round1", "each kind of malformed build header, changed between rounds and read in round 1", test_chain_round1},
 };
 
 }  // namespace
