@@ -636,7 +636,7 @@ left behind or a table number used twice shows as a wrong record.
      - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side
      - Where requests meet, error rows
    * - ``sweep_length``
-     - ``STATUS`` read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended. It must lie 2,000 to 2,200 cycles after ``rst_ni`` rises, because the specification gives the sweep as about 2,100 cycles and no exact figure. The first run measured 2,051.
+     - ``STATUS`` read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended. It must lie 2,000 to 2,200 cycles after ``rst_ni`` rises, because the specification gives the sweep as about 2,100 cycles and no exact figure. It measured 2,051 cycles in ``make test-bp``.
      - Reset
 
 Fabric hooks
