@@ -16,9 +16,23 @@ size_t WriteTimer::plan(uint32_t addr, uint32_t data, uint64_t present) {
   return writes_.size() - 1;
 }
 
+size_t WriteTimer::plan_read(uint32_t addr, uint64_t present) {
+  TimedRead read;
+  read.addr = addr;
+  read.present = present;
+  reads_.push_back(read);
+  return reads_.size() - 1;
+}
+
 void WriteTimer::step() {
   tb::LiteDrive& lite = h_.lite;
   TimedWrite* write = current_ < writes_.size() ? &writes_[current_] : nullptr;
+  TimedRead* read = current_read_ < reads_.size() ? &reads_[current_read_] : nullptr;
+
+  // Present the current read from its planned cycle
+  lite.ar_valid = read && h_.cycle() >= read->present && !read->ar_done;
+  if (read) lite.ar_addr = uint16_t(read->addr);
+  lite.r_ready = true;
 
   // Present the current write from its planned cycle
   const bool presenting = write && h_.cycle() >= write->present;
@@ -50,6 +64,21 @@ void WriteTimer::step() {
   }
   if (write && write->aw_done && write->w_done) ++current_;
   lite.aw_valid = lite.w_valid = false;
+
+  // Record the AR handshake and the data of the reads in order
+  if (read && lite.ar_valid && s.lite_ar_ready) read->ar_done = true, read->handshake = cycle;
+  if (s.lite_r_valid) {
+    for (TimedRead& earlier : reads_) {
+      if (earlier.r_done || !earlier.ar_done) continue;
+      if (s.lite_r_resp != tb::kRespOkay)
+        h_.fail(format("register read %s response %u", hex(earlier.addr).c_str(), s.lite_r_resp));
+      earlier.data = s.lite_r_data;
+      earlier.r_done = true;
+      break;
+    }
+  }
+  if (read && read->ar_done) ++current_read_;
+  lite.ar_valid = false;
   if (each_cycle) each_cycle(s, cycle);
 }
 
@@ -62,13 +91,16 @@ void WriteTimer::finish(unsigned limit) {
   auto open = [&] {
     for (const TimedWrite& write : writes_)
       if (!write.b_done) return true;
+    for (const TimedRead& read : reads_)
+      if (!read.r_done) return true;
     return false;
   };
   while (open()) {
-    if (h_.cycle() > end) h_.fail("planned register writes did not complete");
+    if (h_.cycle() > end) h_.fail("planned register writes or reads did not complete");
     step();
   }
   h_.lite.b_ready = false;
+  h_.lite.r_ready = false;
 }
 
 uint64_t write_at(tb::Harness& h, uint32_t addr, uint32_t data, uint64_t at, unsigned lag) {
@@ -84,7 +116,33 @@ uint64_t write_at(tb::Harness& h, uint32_t addr, uint32_t data, uint64_t at, uns
   return handshake;
 }
 
+uint32_t read_at(tb::Harness& h, uint32_t addr, uint64_t at, unsigned lag) {
+  if (h.cycle() + lag > at) h.fail(format("read %s planned for cycle %llu, too late", hex(addr).c_str(),
+                                          (unsigned long long)at));
+  WriteTimer timer(h);
+  timer.plan_read(addr, at - lag);
+  timer.finish(unsigned(at - h.cycle() + 200));
+  const TimedRead& read = timer.read(0);
+  if (read.handshake != at)
+    h.fail(format("read %s planned for cycle %llu had its handshake in cycle %llu", hex(addr).c_str(),
+                  (unsigned long long)at, (unsigned long long)read.handshake));
+  return read.data;
+}
+
 unsigned lite_lag(tb::Harness& h) { return tb::write_lag(h); }
+
+unsigned read_lag(tb::Harness& h) {
+  // Wait out the reset synchronizer, then present one read on the idle port
+  h.step(16);
+  WriteTimer timer(h);
+  const uint64_t presented = h.cycle();
+  timer.plan_read(kRegId, presented);
+  timer.finish();
+  if (timer.read(0).data != kIdValue) h.fail("ID read wrong while measuring the read lag");
+  const unsigned lag = unsigned(timer.read(0).handshake - presented);
+  tb::progress(format("register read handshake %u cycles after it is presented", lag));
+  return lag;
+}
 
 uint64_t restart(tb::Harness& h) {
   h.auto_enable = false;

@@ -21,20 +21,32 @@ struct TimedWrite {
   bool b_done = false;
 };
 
+struct TimedRead {
+  uint32_t addr = 0;
+  uint64_t present = 0;
+  uint64_t handshake = 0;
+  uint32_t data = 0;
+  bool ar_done = false;
+  bool r_done = false;
+};
+
 // Presents queued AXI4-Lite writes with AW and W together from their planned
-// cycle, keeps BREADY high, and records the handshake of each. The test steps
-// the clock through step(), so it must not call write_reg while writes are queued.
+// cycle, and queued reads on AR from theirs, keeps BREADY and RREADY high, and
+// records the handshake of each. The test steps the clock through step(), so it
+// must not call write_reg or read_reg while writes or reads are queued.
 class WriteTimer {
  public:
   explicit WriteTimer(tb::Harness& h) : h_(h) {}
 
   size_t plan(uint32_t addr, uint32_t data, uint64_t present);
+  size_t plan_read(uint32_t addr, uint64_t present);
   void step();
   void step_until(uint64_t cycle);
-  // Step until every queued write has its response
+  // Step until every queued write has its response and every queued read its data
   void finish(unsigned limit = 200);
   bool idle() const { return current_ >= writes_.size(); }
   const TimedWrite& write(size_t index) const { return writes_.at(index); }
+  const TimedRead& read(size_t index) const { return reads_.at(index); }
 
   // Called after every step with the sample of the cycle just run
   std::function<void(const tb::PortSample&, uint64_t)> each_cycle;
@@ -42,14 +54,22 @@ class WriteTimer {
  private:
   tb::Harness& h_;
   std::vector<TimedWrite> writes_;
+  std::vector<TimedRead> reads_;
   size_t current_ = 0;
+  size_t current_read_ = 0;
 };
 
 // Write one register so that its handshake falls in cycle at, and fail if the port refuses it then
 uint64_t write_at(tb::Harness& h, uint32_t addr, uint32_t data, uint64_t at, unsigned lag);
 
+// Read one register so that its AR handshake falls in cycle at, and fail if the port refuses it then
+uint32_t read_at(tb::Harness& h, uint32_t addr, uint64_t at, unsigned lag);
+
 // Cycles from presenting a write on an idle port to its handshake
 unsigned lite_lag(tb::Harness& h);
+
+// Cycles from presenting a read on an idle port to its AR handshake
+unsigned read_lag(tb::Harness& h);
 
 // Reset the block, keep the engine disabled and wait for the sweep; returns the first cycle after the reset
 uint64_t restart(tb::Harness& h);
