@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <climits>
+#include <map>
 #include <optional>
 #include <tuple>
 
@@ -116,7 +117,7 @@ void test_meet_abort_take(Harness& h) {
     uint64_t reads = 0, writes = 0;
   };
   // Abort planned at offset cycles from the take, which is the second cycle after the ENABLE handshake
-  auto trial = [&](Plan& job, std::optional<long> offset, long first_ar_offset) {
+  auto trial = [&](Plan& job, std::optional<long> offset, long first_ar_offset, long fetch_last = LONG_MIN) {
     const uint64_t base = fresh(h, kEventCompletion);
     Result result;
     Marks marks;
@@ -137,8 +138,12 @@ void test_meet_abort_take(Harness& h) {
         job.forced_status = lhj_bp::kStatusAborted;
         checker.ends_in_error = true;
         checker.abort_at(result.abort);
-        // An abort decided before the first read may come before the round starts
-        if (got + 2 <= first_ar_offset) job.rounds_low = 0;
+        // An abort in fetch or validation reports no round, and one decided
+        // before the first read may come before or after the round starts
+        if (got <= fetch_last)
+          job.rounds_low = job.rounds_high = 0;
+        else if (got + 2 <= first_ar_offset)
+          job.rounds_low = 0;
       }
       if (offset)
         progress(format("ENABLE handshake %llu, take %llu, ABORT handshake %llu (%ld from the take, %ld planned)",
@@ -167,13 +172,19 @@ void test_meet_abort_take(Harness& h) {
   const long invalid_post = long(invalid_rehearsal.irq) - 2 - long(invalid_rehearsal.enable + 2);
   progress(format("invalid job: post %ld cycles after its take", invalid_post));
 
+  // An abort three or more cycles before the invalid job's post reaches that job
+  // in its fetch or validation, and the valid job is fetched and validated in
+  // the same cycles, so it must report no round there
+  const long fetch_last = invalid_post - 3;
+  progress(format("ABORT 1 to %ld cycles after the take falls in fetch or validation", fetch_last));
+
   // Sweep the abort over the take, the fetch and validation, and the first reads
   std::vector<long> reached;
   // The port takes a second write three cycles after the first, so the ABORT
   // comes either before the ENABLE write or from the cycle after the take
   for (long offset = -8; offset <= first_ar + 2; ++offset) {
     if (offset > -5 && offset < 1) continue;
-    const Result result = trial(plan, offset, first_ar);
+    const Result result = trial(plan, offset, first_ar, fetch_last);
     const long got = long(result.abort) - long(result.enable + 2);
     reached.push_back(got);
     if (got >= 1 && got + 2 <= first_ar && (result.reads || result.writes))
@@ -318,10 +329,141 @@ void test_meet_enable_take(Harness& h) {
   // The take is one cycle after the first clear that lets it through
   const long take = *first_taken + 1;
   progress(format("take of the next descriptor %ld cycles after the reset, %ld after the post", take, take - post));
+  if (take != post + 1) h.fail(format("the next descriptor is taken %ld cycles after the post, expected 1", take - post));
   progress("case: ABORT in the take cycle");
   trial(std::nullopt, take, false);
   progress("case: ABORT in the cycle after the take");
   trial(std::nullopt, take + 1, true);
+}
+
+// STATUS, EVENTS and irq_o around the post of a completion, with the next
+// descriptor waiting, each register read once per rerun in a chosen cycle
+void test_post_cycles(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = read_lag(h);
+  const uint32_t bits = kEventCompletion | kEventError;
+  constexpr uint16_t kNextTag = 0x7A;
+  Plan plan = small_plan(h, 200, 200);
+  plan.output = Output::Zero;
+  place(h, plan);
+
+  // Run the OUTPUT_FULL job with an invalid descriptor behind it and ENABLE set
+  // after both are queued, reading one register in the planned cycle
+  auto trial = [&](uint32_t addr, std::optional<long> read_at_cycle) {
+    const uint64_t base = fresh(h, bits);
+    Marks marks;
+    uint32_t value = 0;
+    plan.after_submit = [&](Harness& harness, JobChecker&) {
+      submit_words(harness, invalid_descriptor(kNextTag, false));
+      marks.watch(harness);
+      harness.write_reg(kRegControl, kControlEnable);
+      if (read_at_cycle) value = read_at(harness, addr, base + uint64_t(*read_at_cycle), lag);
+    };
+    run_plan(h, plan);
+    expect_completion(h, wait_completion(h, 5000, "the descriptor behind the job"), kNextTag,
+                      lhj_bp::kStatusBadBits, "the descriptor behind the job");
+    if (!marks.irq_rise) h.fail("irq_o never rose for the job");
+    return std::make_pair(long(marks.irq_rise - base), value);
+  };
+
+  // Place the reads around the cycle two before the rise of irq_o
+  const long rise = trial(kRegStatus, std::nullopt).first;
+  if (trial(kRegStatus, std::nullopt).first != rise) h.fail("two runs of the same job post in different cycles");
+  const long guess = rise - 2;
+  progress(format("irq_o rises %ld cycles after the reset; reads placed around %ld", rise, guess));
+
+  // Read STATUS and EVENTS around that cycle, one read per run
+  std::map<long, uint32_t> status, events;
+  for (long at = guess - 2; at <= guess + 3; ++at) {
+    const auto [got_rise, value] = trial(kRegStatus, at);
+    if (got_rise != rise) h.fail("irq_o rose in another cycle when STATUS was read");
+    if (value & kStatusSweeping) h.fail(format("STATUS reads the sweep bit %ld cycles after the reset", at));
+    status[at] = value & kStatusBusy;
+    progress(format("case: STATUS read %ld cycles after the reset: busy %u", at, status[at]));
+  }
+  for (long at = guess - 2; at <= guess + 1; ++at) {
+    const auto [got_rise, value] = trial(kRegEvents, at);
+    if (got_rise != rise) h.fail("irq_o rose in another cycle when EVENTS was read");
+    if (value != 0 && value != bits) h.fail(format("EVENTS reads %s, expected 0 or both bits", hex(value).c_str()));
+    events[at] = value;
+    progress(format("case: EVENTS read %ld cycles after the reset: %s", at, hex(value).c_str()));
+  }
+
+  // Place the post four ways, which must agree: STATUS busy reads one up to
+  // the post, the next descriptor is taken in the cycle after it and reads busy
+  // from the cycle after the take, EVENTS reads the bits from the cycle after
+  // the post, and irq_o rises two cycles after it
+  std::optional<long> busy_end, busy_again, events_set;
+  for (long at = guess - 2; at < guess + 3; ++at) {
+    if (status[at] && !status[at + 1]) {
+      if (busy_end) h.fail("STATUS busy clears twice around the post");
+      busy_end = at;
+    }
+    if (!status[at] && status[at + 1]) busy_again = at + 1;
+  }
+  for (long at = guess - 2; at < guess + 1; ++at)
+    if (!events[at] && events[at + 1]) events_set = at + 1;
+  if (!busy_end || !busy_again || !events_set)
+    h.fail("STATUS busy or EVENTS does not change inside the window of reads");
+  const long from_busy = *busy_end, from_take = *busy_again - 2, from_events = *events_set - 1, from_irq = rise - 2;
+  progress(format("post from STATUS busy %ld, from the next take %ld, from EVENTS %ld, from irq_o %ld", from_busy,
+                  from_take, from_events, from_irq));
+  if (from_busy != from_irq || from_take != from_irq || from_events != from_irq)
+    h.fail(format("the post is placed in cycle %ld by STATUS busy, %ld by the next take, %ld by EVENTS and %ld by "
+                  "irq_o", from_busy, from_take, from_events, from_irq));
+}
+
+// EVENTS and irq_o in the cycles after a W1C clear of bits 0 and 1
+void test_clear_cycles(Harness& h) {
+  fixed_fabric(h);
+  apply_rules(h);
+  const unsigned lag = lite_lag(h);
+  const uint32_t bits = kEventCompletion | kEventError;
+
+  // Clear bits 0 and 1, which an invalid job sets, and read EVENTS one and two
+  // cycles after the clear's handshake. The clear acts in the cycle after its
+  // handshake, so the bits read zero from the second, and irq_o falls one cycle later.
+  constexpr long kClearRead = 2;
+  const unsigned read_delay = read_lag(h);
+  std::vector<std::string> findings;
+  fresh(h, bits);
+  h.write_reg(kRegControl, kControlEnable);
+  for (long offset = 1; offset <= kClearRead; ++offset) {
+    submit_words(h, invalid_descriptor(uint16_t(0x78 + offset), true));
+    wait_completion(h, 5000, "an invalid job");
+    h.step(4);
+    if (!h.sample().irq) h.fail("irq_o low with the completion and error events set");
+    bool previous = h.sample().irq;
+    uint64_t fall = 0;
+    h.monitor = [&](const tb::PortSample& s, uint64_t cycle) {
+      if (previous && !s.irq && !fall) fall = cycle;
+      previous = s.irq;
+    };
+    WriteTimer timer(h);
+    const uint64_t at = h.cycle() + lag + 2;
+    timer.plan(kRegEvents, bits, at - lag);
+    timer.plan_read(kRegEvents, at + uint64_t(offset) - read_delay);
+    timer.finish();
+    h.step(10);
+    h.monitor = nullptr;
+    if (timer.write(0).handshake != at) h.fail("the clear missed its cycle");
+    if (timer.read(0).handshake != at + uint64_t(offset)) h.fail("the EVENTS read missed its cycle");
+    const uint32_t value = timer.read(0).data & bits;
+    const uint32_t want = offset < kClearRead ? bits : 0;
+    progress(format("case: EVENTS read %ld cycles after the clear's handshake: %s, expected %s; irq_o falls %ld "
+                    "cycles after it", offset, hex(value).c_str(), hex(want).c_str(),
+                    fall ? long(fall - at) : -1L));
+    if (value != want)
+      findings.push_back(format("EVENTS reads %s %ld cycles after the clear's handshake, expected %s",
+                                hex(value).c_str(), offset, hex(want).c_str()));
+    if (fall != at + kClearRead + 1)
+      findings.push_back(format("irq_o falls %ld cycles after the clear's handshake, expected %ld",
+                                fall ? long(fall - at) : -1L, kClearRead + 1));
+    pop_completion(h);
+  }
+  for (const std::string& finding : findings) progress("finding: " + finding);
+  if (!findings.empty()) h.fail(format("%zu findings on the clear, the first: %s", findings.size(), findings[0].c_str()));
 }
 
 // EVENTS cleared in the cycle the block sets the same bits
@@ -331,102 +473,83 @@ void test_meet_events(Harness& h) {
   const unsigned lag = lite_lag(h);
   const uint32_t bits = kEventCompletion | kEventError;
 
-  // Measure from irq_o how many cycles after its handshake a clear takes effect
-  fresh(h, bits);
-  h.write_reg(kRegControl, kControlEnable);
-  submit_words(h, invalid_descriptor(0x78, true));
-  wait_completion(h, 5000, "an invalid job");
-  h.step(4);
-  if (!h.sample().irq) h.fail("irq_o low with the completion and error events set");
-  uint64_t fall = 0;
-  {
+  // Find the post of an OUTPUT_FULL job, which sets both bits
+  Plan plan = small_plan(h, 200, 200);
+  plan.output = Output::Zero;
+  place(h, plan);
+  auto trial = [&](std::optional<long> clear_at, long rise_expected) {
+    const uint64_t base = fresh(h, bits);
+    h.write_reg(kRegControl, kControlEnable);
+    Marks marks;
+    uint32_t events = 0;
+    plan.after_submit = [&](Harness& harness, JobChecker&) {
+      marks.watch(harness);
+      if (!clear_at) return;
+      marks.trace_from = base + uint64_t(rise_expected);
+      write_at(harness, kRegEvents, bits, base + uint64_t(*clear_at), lag);
+      harness.step(unsigned(base + rise_expected + 20 - harness.cycle()));
+      events = harness.read_reg(kRegEvents) & bits;
+    };
+    run_plan(h, plan);
+    return std::make_tuple(marks.irq_rise - base, events, marks.irq_trace);
+  };
+  // irq_o rises two cycles after the post, and a clear acts one cycle after its handshake
+  const long rise = long(std::get<0>(trial(std::nullopt, 0)));
+  const long post = rise - 2;
+  const long meet = post - 1;
+  progress(format("OUTPUT_FULL job posts %ld cycles after the reset; a clear at %ld meets it", post, meet));
+  for (long offset = -2; offset <= 2; ++offset) {
+    const auto [got_rise, events, trace] = trial(meet + offset, rise);
+    const bool kept = offset <= 0;
+    std::string pattern;
+    for (uint8_t level : trace) pattern += level ? '1' : '0';
+    progress(format("case: clear %ld cycles from the meeting: EVENTS %s, irq_o from the rise %s", offset,
+                    hex(events).c_str(), pattern.c_str()));
+    if (long(got_rise) != rise) h.fail("irq_o rose in another cycle than in the run without a clear");
+    if (kept && events != bits) h.fail(format("EVENTS reads %s, expected the bits kept", hex(events).c_str()));
+    if (!kept && events != 0) h.fail(format("EVENTS reads %s, expected the bits cleared", hex(events).c_str()));
+
+    // Expect irq_o high from the rise until three cycles after a clear that acts after the set
+    std::string want;
+    for (long i = 0; i < 16; ++i) want += (kept || i < offset) ? '1' : '0';
+    if (pattern != want) h.fail(format("irq_o from the rise reads %s, expected %s", pattern.c_str(), want.c_str()));
+  }
+
+  // Clear bit 2 around the cycle a submit into the full ring sets it
+  auto dropped = [&](std::optional<long> clear_at) {
+    const uint64_t base = fresh(h, kEventDropped);
+    for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x400 + i), false));
     bool previous = h.sample().irq;
-    h.monitor = [&](const tb::PortSample& s, uint64_t cycle) {
-      if (previous && !s.irq && !fall) fall = cycle;
-      previous = s.irq;
+    uint64_t rise = 0;
+    h.monitor = [&](const tb::PortSample& sample, uint64_t cycle) {
+      if (sample.irq && !previous && !rise) rise = cycle;
+      previous = sample.irq;
     };
-    const uint64_t handshake = write_at(h, kRegEvents, bits, h.cycle() + lag + 2, lag);
-    h.step(10);
+    WriteTimer timer(h);
+    const uint64_t submit_at = h.cycle() + lag + 4;
+    timer.plan(kRegSubmit, 1, submit_at - lag);
+    if (clear_at) timer.plan(kRegEvents, kEventDropped, base + uint64_t(*clear_at) - lag);
+    timer.finish(400);
+    h.step(20);
     h.monitor = nullptr;
-    if (!fall) h.fail("irq_o did not fall after the clear");
-    const long effect = long(fall) - 1 - long(handshake);
-    progress(format("a clear changes EVENTS %ld cycles after its handshake (irq_o falls after %ld)", effect,
-                    long(fall - handshake)));
-
-    // Find the cycle the job sets both bits, one before irq_o rises
-    Plan plan = small_plan(h, 200, 200);
-    plan.output = Output::Zero;
-    place(h, plan);
-    auto trial = [&](std::optional<long> clear_at, long rise_expected) {
-      const uint64_t base = fresh(h, bits);
-      h.write_reg(kRegControl, kControlEnable);
-      Marks marks;
-      uint32_t events = 0;
-      plan.after_submit = [&](Harness& harness, JobChecker&) {
-        marks.watch(harness);
-        if (!clear_at) return;
-        marks.trace_from = base + uint64_t(rise_expected);
-        write_at(harness, kRegEvents, bits, base + uint64_t(*clear_at), lag);
-        harness.step(unsigned(base + rise_expected + 20 - harness.cycle()));
-        events = harness.read_reg(kRegEvents) & bits;
-      };
-      run_plan(h, plan);
-      return std::make_tuple(marks.irq_rise - base, events, marks.irq_trace);
-    };
-    const long rise = long(std::get<0>(trial(std::nullopt, 0)));
-    const long set = rise - 1;
-    const long meet = set - effect;
-    progress(format("OUTPUT_FULL job sets its events %ld cycles after the reset; a clear at %ld meets it", set, meet));
-    for (long offset = -2; offset <= 2; ++offset) {
-      const auto [got_rise, events, trace] = trial(meet + offset, rise);
-      const bool kept = offset <= 0;
-      std::string pattern;
-      for (uint8_t level : trace) pattern += level ? '1' : '0';
-      progress(format("case: clear %ld cycles from the meeting: EVENTS %s, irq_o from the rise %s", offset,
-                      hex(events).c_str(), pattern.c_str()));
-      if (long(got_rise) != rise) h.fail("irq_o rose in another cycle than in the run without a clear");
-      if (kept && events != bits) h.fail(format("EVENTS reads %s, expected the bits kept", hex(events).c_str()));
-      if (!kept && events != 0) h.fail(format("EVENTS reads %s, expected the bits cleared", hex(events).c_str()));
-      const bool irq_after = trace.size() > 2 && trace[2];
-      if (trace.empty() || !trace[0] || irq_after != kept) h.fail("irq_o does not follow EVENTS");
-    }
-
-    // Clear bit 2 around the cycle a submit into the full ring sets it
-    auto dropped = [&](std::optional<long> clear_at) {
-      const uint64_t base = fresh(h, kEventDropped);
-      for (unsigned i = 0; i < 64; ++i) submit_words(h, invalid_descriptor(uint16_t(0x400 + i), false));
-      bool previous = h.sample().irq;
-      uint64_t rise = 0;
-      h.monitor = [&](const tb::PortSample& sample, uint64_t cycle) {
-        if (sample.irq && !previous && !rise) rise = cycle;
-        previous = sample.irq;
-      };
-      WriteTimer timer(h);
-      const uint64_t submit_at = h.cycle() + lag + 4;
-      timer.plan(kRegSubmit, 1, submit_at - lag);
-      if (clear_at) timer.plan(kRegEvents, kEventDropped, base + uint64_t(*clear_at) - lag);
-      timer.finish(400);
-      h.step(20);
-      h.monitor = nullptr;
-      if (timer.write(0).handshake != submit_at) h.fail("the submit missed its cycle");
-      if (clear_at && timer.write(1).handshake != base + uint64_t(*clear_at)) h.fail("the clear missed its cycle");
-      const bool kept = h.read_reg(kRegEvents) & kEventDropped;
-      return std::make_tuple(long(submit_at - base), rise ? long(rise - base) : -1L, kept);
-    };
-    const auto rehearsal = dropped(std::nullopt);
-    const long submit_rel = std::get<0>(rehearsal), drop_rise = std::get<1>(rehearsal);
-    if (drop_rise < 0) h.fail("irq_o did not rise for the dropped submit");
-    const long drop_meet = drop_rise - 1 - effect;
-    progress(format("a dropped submit sets bit 2 %ld cycles after its handshake; a clear at %ld cycles meets it",
-                    drop_rise - 1 - submit_rel, drop_meet - submit_rel));
-    if (drop_meet - 1 - submit_rel < 3) {
-      progress("note: the register port takes no clear that early after the submit, so bit 2 is not met");
-    } else {
-      for (long offset = -1; offset <= 1; ++offset) {
-        const bool kept = std::get<2>(dropped(drop_meet + offset));
-        progress(format("case: bit 2 cleared %ld cycles from the meeting: %s", offset, kept ? "kept" : "cleared"));
-        if (kept != (offset <= 0)) h.fail("bit 2 does not meet its clear as the specification says");
-      }
+    if (timer.write(0).handshake != submit_at) h.fail("the submit missed its cycle");
+    if (clear_at && timer.write(1).handshake != base + uint64_t(*clear_at)) h.fail("the clear missed its cycle");
+    const bool kept = h.read_reg(kRegEvents) & kEventDropped;
+    return std::make_tuple(long(submit_at - base), rise ? long(rise - base) : -1L, kept);
+  };
+  const auto rehearsal = dropped(std::nullopt);
+  const long submit_rel = std::get<0>(rehearsal), drop_rise = std::get<1>(rehearsal);
+  if (drop_rise < 0) h.fail("irq_o did not rise for the dropped submit");
+  const long drop_meet = drop_rise - 2 - 1;
+  progress(format("a dropped submit sets bit 2 %ld cycles after its handshake; a clear at %ld cycles meets it",
+                  drop_rise - 2 - submit_rel, drop_meet - submit_rel));
+  if (drop_meet - 1 - submit_rel < 3) {
+    progress("note: the register port takes no clear that early after the submit, so bit 2 is not met");
+  } else {
+    for (long offset = -1; offset <= 1; ++offset) {
+      const bool kept = std::get<2>(dropped(drop_meet + offset));
+      progress(format("case: bit 2 cleared %ld cycles from the meeting: %s", offset, kept ? "kept" : "cleared"));
+      if (kept != (offset <= 0)) h.fail("bit 2 does not meet its clear as the specification says");
     }
   }
 }
@@ -440,9 +563,11 @@ void test_meet_cpl_pop(Harness& h) {
   Plan plan = small_plan(h, 300, 300);
   constexpr unsigned kFill = 63;
 
-  auto trial = [&](std::optional<long> pop_at) {
+  // Queue fill records, run the job behind them, pop once in the planned cycle,
+  // and expect the given number of records left
+  auto trial = [&](unsigned fill, std::optional<long> pop_at, unsigned want) {
     const uint64_t base = fresh(h, kEventCompletion);
-    for (unsigned i = 0; i < kFill; ++i) submit_words(h, invalid_descriptor(uint16_t(0x200 + i), false));
+    for (unsigned i = 0; i < fill; ++i) submit_words(h, invalid_descriptor(uint16_t(0x200 + i), false));
     const lhj_bp::Outcome expected = lhj_bp::run(plan.job, [&](uint64_t addr) { return h.memory.read(addr); });
     h.hbm.clear_logs();
     submit(h, plan.job);
@@ -460,22 +585,37 @@ void test_meet_cpl_pop(Harness& h) {
       if (h.cycle() > limit) h.fail("the job did not complete"); else h.step();
     h.step(20);
     const unsigned records = completions_waiting(h);
-    const unsigned want = pop_at ? kFill : kFill + 1;
     if (records != want) h.fail(format("%u records after the post, expected %u", records, want));
-    for (unsigned i = pop_at ? 1 : 0; i < kFill; ++i)
+    const unsigned popped = fill + 1 - want;
+    for (unsigned i = popped; i < fill; ++i)
       expect_completion(h, pop_completion(h), uint16_t(0x200 + i), lhj_bp::kStatusBadBits, "a filling record");
-    const Completion c = pop_completion(h);
-    expect_completion(h, c, plan.job.tag, expected.status, "the record that fills the queue");
-    if (c.count != expected.count || c.rounds != expected.rounds) h.fail("the last record reads " + describe(c));
-    checker.finish(c);
+    if (popped <= fill) {
+      const Completion c = pop_completion(h);
+      expect_completion(h, c, plan.job.tag, expected.status, "the record of the job");
+      if (c.count != expected.count || c.rounds != expected.rounds) h.fail("the job's record reads " + describe(c));
+      checker.finish(c);
+    }
     return long(marks.irq_rise - base);
   };
 
-  const long rise = trial(std::nullopt);
+  const long rise = trial(kFill, std::nullopt, kFill + 1);
   progress(format("the 64th record is posted two cycles before irq_o rises, %ld cycles after the reset", rise));
   for (long offset = -8; offset <= 1; ++offset) {
     progress(format("case: CPL_POP %ld cycles from the rise of irq_o", offset));
-    trial(rise + offset);
+    if (trial(kFill, rise + offset, kFill) != rise) h.fail("irq_o rose in another cycle when CPL_POP was written");
+  }
+
+  // Pop an empty queue around the post of its first record. The pop acts two
+  // cycles after its handshake, so a handshake two cycles before the post meets
+  // it and leaves the record, and one a cycle later removes it.
+  const long empty_rise = trial(0, std::nullopt, 1);
+  const long post = empty_rise - 2;
+  progress(format("the record into the empty queue is posted %ld cycles after the reset", post));
+  for (long offset = -3; offset <= 0; ++offset) {
+    const unsigned want = offset <= -2 ? 1 : 0;
+    progress(format("case: CPL_POP handshake %ld cycles from the post into the empty queue, expect %u record%s", offset,
+                    want, want == 1 ? ", the job's" : "s"));
+    if (trial(0, post + offset, want) != empty_rise) h.fail("irq_o rose in another cycle when CPL_POP was written");
   }
 
   // Fill the queue and the ring, drop a submit, and let pops release the takes
@@ -623,10 +763,38 @@ uint32_t timed_read(Harness& h, uint32_t addr, uint64_t& handshake) {
   return h.sample().lite_r_data;
 }
 
-// Length of the sweep after reset, read cycle by cycle from STATUS
+// Edges of the sweep after reset. Harness::step() samples the ports with the
+// clock low and then raises it, so a handshake recorded in cycle c is taken at
+// the rising edge that ends that step. rst_ni is driven high from the first step
+// after h.reset() returns, so with release = h.cycle() at that point, the edge
+// that ends cycle release is edge 1 and a handshake in cycle c is at edge
+// c - release + 1.
+constexpr uint64_t kSweepClearEdge = 2051;
+constexpr uint64_t kReadyEdge = 3;
+
+uint64_t edge_of(uint64_t cycle, uint64_t release) { return cycle - release + 1; }
+
 void test_sweep_length(Harness& h) {
   fixed_fabric(h);
   apply_rules(h);
+  const unsigned lag = read_lag(h);
+
+  // Check the numbering on the ready outputs, which rise at edge 3, so that a
+  // read presented from the first cycle has its handshake at edge 4
+  h.reset(4);
+  {
+    const uint64_t release = h.cycle();
+    WriteTimer timer(h);
+    timer.plan_read(kRegStatus, release);
+    timer.finish(100);
+    const uint64_t edge = edge_of(timer.read(0).handshake, release);
+    progress(format("a read presented from the rise of rst_ni has its handshake at edge %llu", (unsigned long long)edge));
+    if (edge != kReadyEdge + 1)
+      h.fail(format("first read handshake at edge %llu, expected %llu", (unsigned long long)edge,
+                    (unsigned long long)(kReadyEdge + 1)));
+  }
+
+  // Scan the reads over eight phases to find the boundary the block gives
   std::optional<uint64_t> last_set, first_clear;
   unsigned spacing = 0;
   for (unsigned phase = 0; phase < 8; ++phase) {
@@ -639,25 +807,35 @@ void test_sweep_length(Harness& h) {
       const uint32_t status = timed_read(h, kRegStatus, handshake);
       if (previous) spacing = unsigned(handshake - previous);
       previous = handshake;
-      const uint64_t at = handshake - release;
+      const uint64_t edge = edge_of(handshake, release);
       if (status & kStatusSweeping) {
-        if (!last_set || at > *last_set) last_set = at;
+        if (!last_set || edge > *last_set) last_set = edge;
       } else {
-        if (!first_clear || at < *first_clear) first_clear = at;
+        if (!first_clear || edge < *first_clear) first_clear = edge;
         break;
       }
-      if (at > 2 * kSweepLimit) h.fail("the sweep did not end");
+      if (edge > 2 * kSweepLimit) h.fail("the sweep did not end");
     }
   }
-  if (!last_set || !first_clear || *first_clear != *last_set + 1)
+  if (!last_set || !first_clear || *first_clear != *last_set + 1 || spacing > 8)
     h.fail(format("reads of STATUS did not find one boundary (last set %llu, first clear %llu, reads %u apart)",
                   (unsigned long long)last_set.value_or(0), (unsigned long long)first_clear.value_or(0), spacing));
-  progress(format("the sweep bit reads clear from the read accepted %llu cycles after rst_ni rises, "
-                  "set in the one before", (unsigned long long)*first_clear));
+  progress(format("the sweep bit reads clear from a handshake at edge %llu and set at edge %llu",
+                  (unsigned long long)*first_clear, (unsigned long long)*last_set));
 
-  // Compare with the specification's figure of about 2,100 cycles
-  const uint64_t length = *first_clear;
-  if (length < 2000 || length > 2200) h.fail(format("the sweep lasts about %llu cycles", (unsigned long long)length));
+  // Read once on each side of the specification's edge, and two edges out
+  for (long offset = -2; offset <= 1; ++offset) {
+    h.reset(4);
+    const uint64_t release = h.cycle();
+    const uint64_t edge = uint64_t(long(kSweepClearEdge) + offset);
+    const uint32_t status = read_at(h, kRegStatus, release + edge - 1, lag);
+    const bool sweeping = status & kStatusSweeping;
+    progress(format("case: STATUS read at edge %llu: sweep bit %d", (unsigned long long)edge, int(sweeping)));
+    if (sweeping != (offset < 0))
+      h.fail(format("STATUS read at edge %llu shows the sweep bit %s, expected %s from edge %llu",
+                    (unsigned long long)edge, sweeping ? "set" : "clear", offset < 0 ? "set" : "clear",
+                    (unsigned long long)kSweepClearEdge));
+  }
 }
 
 // Errors that meet each other, an ABORT or a malformed header in one cycle
@@ -787,6 +965,8 @@ const tb::RegisterTests registration{
     {"meet_abort_post", "ABORT from five cycles before the completion post to two after it", test_meet_abort_post},
     {"meet_abort_take", "ABORT around the take, through fetch and validation", test_meet_abort_take},
     {"meet_enable_take", "ENABLE cleared around a take", test_meet_enable_take},
+    {"post_cycles", "STATUS, EVENTS, irq_o and the next take in the cycles around a post", test_post_cycles},
+    {"clear_cycles", "EVENTS and irq_o in the cycles after a W1C clear", test_clear_cycles},
     {"meet_events", "an EVENTS clear in the cycle the block sets the bits", test_meet_events},
     {"meet_cpl_pop", "CPL_POP as the queue fills, a full queue and a wrapped ring", test_meet_cpl_pop},
     {"meet_ring_submit", "a submit into the full ring around a take", test_meet_ring_submit},
