@@ -376,7 +376,8 @@ void test_reset_phases(Harness& h) {
 }
 
 // ABORT in the head table sweeps that a job runs before a round, on the bench
-// built with few table numbers, each followed by a job submitted while the sweep runs
+// built with few table numbers, each followed by a job submitted while the sweep
+// runs, if it still does
 void test_abort_sweep(Harness& h) {
   start_engine(h);
   bool between = false, before = false;
@@ -384,7 +385,14 @@ void test_abort_sweep(Harness& h) {
     Plan plan = round_plan(h, 3);
     place(h, plan);
     bool hit = false;
+    PhaseWatch watch(plan);
     plan.after_submit = [&](Harness& harness, JobChecker& checker) {
+      auto checker_monitor = harness.monitor;
+      harness.monitor = [&, checker_monitor](const tb::PortSample& s, uint64_t cycle) {
+        checker_monitor(s, cycle);
+        watch.observe(s, cycle);
+      };
+
       // Poll STATUS until the job sweeps or ends
       while (true) {
         const uint32_t status = harness.read_reg(kRegStatus);
@@ -394,18 +402,37 @@ void test_abort_sweep(Harness& h) {
       hit = true;
       const bool first = !checker.saw_build_read;
       (first ? before : between) = true;
+
+      // A round has started once its build phase has, so the rounds before the sweep count
+      const int started = watch.round + 1;
+      if (first != (started == 0)) harness.fail("the build reads and the phases of the job disagree");
       plan.forced_status = lhj_bp::kStatusAborted;
-      plan.rounds_low = first ? 0 : 1;
-      plan.rounds_high = first ? 0 : 3;
+      plan.rounds_low = plan.rounds_high = started;
       checker.ends_in_error = true;
-      progress(format("[%llu] the job sweeps %s; ABORT", (unsigned long long)harness.cycle(),
-                      first ? "before its first round" : "between rounds"));
+      progress(format("[%llu] the job sweeps %s, %d round%s started; ABORT", (unsigned long long)harness.cycle(),
+                      first ? "before its first round" : "between rounds", started, started == 1 ? "" : "s"));
       checker.abort_at(tb::timed_write(harness, kRegControl, kControlEnable | kControlAbort));
 
-      // The completion must be posted by the end of the sweep
-      while (!completions_waiting(harness))
-        if (!(harness.read_reg(kRegStatus) & kStatusSweeping) && !completions_waiting(harness))
-          harness.fail("the sweep ended before the completion of the aborted job");
+      // The sweep between rounds runs to its end before the job posts, so no
+      // read may show the job ended while the sweep runs
+      const uint64_t limit = harness.cycle() + 2 * kSweepLimit;
+      uint64_t last_sweeping = 0;
+      while (true) {
+        const uint32_t status = harness.read_reg(kRegStatus);
+        if (status & kStatusSweeping) {
+          last_sweeping = harness.cycle();
+          if (!(status & kStatusBusy)) {
+            if (!first) harness.fail("the aborted job posted while the sweep between rounds ran");
+            progress("note: the job aborted before its first round posted while the sweep ran");
+          }
+        } else if (!(status & kStatusBusy)) {
+          break;
+        }
+        if (harness.cycle() > limit) harness.fail("the aborted job did not post");
+      }
+      progress(format("[%llu] the job posted; STATUS last read the sweep running at %llu",
+                      (unsigned long long)harness.cycle(), (unsigned long long)last_sweeping));
+      if (watch.round + 1 != started) harness.fail("the aborted job started a round after the sweep");
     };
     run_plan(h, plan);
     if (!hit) {
