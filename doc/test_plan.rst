@@ -612,23 +612,29 @@ left behind or a table number used twice shows as a wrong record.
      - a reset in each phase of round 0 and round 1, in fetch and validation and in the wait for the last response, a write presented in the first cycle after the reset, the reset values, and a clean job
      - Reset
    * - ``abort_sweep``
-     - ``ABORT`` in a sweep before a first round (0 rounds) and between rounds, with ``ABORTED`` posted before ``STATUS`` shows the sweep ended
+     - ``ABORT`` in a sweep before a first round, which must report 0 rounds, and in a sweep between rounds, which must report the rounds whose build phase has started. ``STATUS`` is polled after the abort, and no read may show the job ended while the sweep between rounds runs. The reads are about five cycles apart, so the order of the sweep's end and the post is checked to that resolution.
      - Where requests meet, sweep row
    * - ``meet_abort_post``
      - ``ABORT`` at every offset from 5 cycles before the post to 2 after it. ``ABORTED`` for 3 or more cycles before, ``OK`` from 2 cycles before, and the next job clean.
      - Where requests meet, post row and idle abort
    * - ``meet_abort_take``
-     - ``ABORT`` before the ``ENABLE`` write, and at every offset from 1 to 14 cycles after the take it starts. ``OK`` before, ``ABORTED`` after, with no memory request when the cut comes before the first read. An invalid job keeps its code at every offset, and each of the eight codes keeps it with the abort one cycle after the take.
+     - ``ABORT`` before the ``ENABLE`` write, and at every offset from 1 to 14 cycles after the take it starts. ``OK`` before, ``ABORTED`` after, with no memory request when the cut comes before the first read. An abort from 1 cycle after the take to 3 cycles before the post of the invalid job (which then is still in fetch or validation) must report 0 rounds, and a later one before the first read 0 or 1. An invalid job keeps its code at every offset, and each of the eight codes keeps it with the abort one cycle after the take.
      - Where requests meet, fetch and validation row, Validation
    * - ``meet_enable_take``
-     - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
-     - Where requests meet, ``ENABLE`` and take rows
+     - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once, and the take so found must be the cycle after the post. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
+     - Where requests meet, ``ENABLE`` and take rows, Engine control
+   * - ``post_cycles``
+     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one ``STATUS`` read in each cycle from 4 cycles before to 1 after the rise of ``irq_o``, and one ``EVENTS`` read in each from 4 to 1 before. The last busy read, the busy read of the next job less two, the first read of both event bits less one and the rise of ``irq_o`` less two each place the post, and they must agree.
+     - Registers, Engine control
+   * - ``clear_cycles``
+     - bits 0 and 1 cleared, with ``EVENTS`` read one cycle after the clear's handshake (bits still set) and two cycles after (clear), and ``irq_o`` falling three cycles after the handshake
+     - Registers
    * - ``meet_events``
-     - the delay of an ``EVENTS`` clear from ``irq_o``, then the clear of bits 0 and 1 from 2 cycles before to 2 after the cycle an ``OUTPUT_FULL`` job sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` follows. Bit 2 is set three cycles after the handshake of a dropped submit, so its meeting clear would need a write one cycle after the submit, which the register port does not take. The test prints this instead of meeting bit 2.
+     - the clear of bits 0 and 1 with its handshake from 2 cycles before to 2 after the cycle before the post of an ``OUTPUT_FULL`` job, so that it acts from 2 cycles before to 2 after the cycle the block sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` must read high from its rise until three cycles after a clear that acts after the set. Bit 2 is set three cycles after the handshake of a dropped submit, so its meeting clear would need a write one cycle after the submit, which the register port does not take. The test prints this instead of meeting bit 2.
      - Where requests meet, ``EVENTS`` row
    * - ``meet_cpl_pop``
-     - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.
-     - Where requests meet, ``CPL_POP`` row, Completion
+     - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. ``CPL_POP`` into an empty queue with its handshake 3 or 2 cycles before the post of a job must leave that job's record as the head, and 1 or 0 cycles before must remove it. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.
+     - Where requests meet, both ``CPL_POP`` rows, Completion
    * - ``meet_ring_submit``
      - a submit into the full ring one cycle after the take that an ``ENABLE`` write starts, which must be accepted, then a full ring behind a running job and a submit at every offset from 2 cycles before to 4 after its post. The submit must be dropped up to the cycle before the take that the post starts (one cycle after the post, as ``meet_enable_take`` finds) and accepted from that take on, with the change found exactly once.
      - Where requests meet, submit row
@@ -636,8 +642,15 @@ left behind or a table number used twice shows as a wrong record.
      - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side
      - Where requests meet, error rows
    * - ``sweep_length``
-     - ``STATUS`` read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended. It must lie 2,000 to 2,200 cycles after ``rst_ni`` rises, because the specification gives the sweep as about 2,100 cycles and no exact figure. It measured 2,051 cycles in ``make test-bp``.
+     - the first read after a reset, presented from the first cycle, must have its handshake at edge 4, which checks the bench's edge numbering. ``STATUS`` is then read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended, and once each at edges 2,049 to 2,052. Bit 1 must read set up to edge 2,050 and clear from edge 2,051.
      - Reset
+
+Three of these entries are listed as known failures, because the RTL differs
+from the specification by one cycle: ``sweep_length`` (bit 1 of ``STATUS``
+reads clear from edge 2,052), ``post_cycles`` (the ``STATUS`` and ``EVENTS``
+reads place the post one cycle before ``irq_o`` and the meeting rows do) and
+``clear_cycles`` (``EVENTS`` reads zero one cycle after the handshake of its
+clear). The others pass on the Verilator build and on the simulator build.
 
 Fabric hooks
 ------------
