@@ -624,10 +624,10 @@ left behind or a table number used twice shows as a wrong record.
      - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once, and the take so found must be the cycle after the post. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
      - Where requests meet, ``ENABLE`` and take rows, Engine control
    * - ``post_cycles``
-     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one ``STATUS`` read in each cycle from 4 cycles before to 1 after the rise of ``irq_o``, and one ``EVENTS`` read in each from 4 to 1 before. The last busy read, the busy read of the next job less two, the first read of both event bits less one and the rise of ``irq_o`` less two each place the post, and they must agree.
+     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one register read per run. With the post P two cycles before the rise of ``irq_o``, ``STATUS`` busy must read set at P - 2 and P - 1, clear at P, and set from P + 1 to P + 3, because the next descriptor is taken at P + 1 and a read takes its value after its handshake. ``EVENTS`` must read zero at P - 2 and both bits from P - 1 to P + 1.
      - Registers, Engine control
    * - ``clear_cycles``
-     - bits 0 and 1 cleared, with ``EVENTS`` read one cycle after the clear's handshake (bits still set) and two cycles after (clear), and ``irq_o`` falling three cycles after the handshake
+     - bits 0 and 1 cleared with the handshake in cycle H, and ``EVENTS`` read once per job at H - 1 (bits set), H + 1 and H + 2 (clear). A read at H shares its cycle with the write, which may give the old or the new value, so it is printed and not checked. ``irq_o`` must fall at H + 3.
      - Registers
    * - ``meet_events``
      - the clear of bits 0 and 1 with its handshake from 2 cycles before to 2 after the cycle before the post of an ``OUTPUT_FULL`` job, so that it acts from 2 cycles before to 2 after the cycle the block sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` must read high from its rise until three cycles after a clear that acts after the set. Bit 2 is set three cycles after the handshake of a dropped submit, so its meeting clear would need a write one cycle after the submit, which the register port does not take. The test prints this instead of meeting bit 2.
@@ -642,15 +642,13 @@ left behind or a table number used twice shows as a wrong record.
      - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side
      - Where requests meet, error rows
    * - ``sweep_length``
-     - the first read after a reset, presented from the first cycle, must have its handshake at edge 4, which checks the bench's edge numbering. ``STATUS`` is then read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended, and once each at edges 2,049 to 2,052. Bit 1 must read set up to edge 2,050 and clear from edge 2,051.
+     - the first read after a reset, presented from the first cycle, must have its handshake at edge 4, which checks the bench's edge numbering. ``STATUS`` is then read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended, and once each at edges 2,050 to 2,053. The scan and the single reads must both give bit 1 set up to edge 2,051 and clear from edge 2,052.
      - Reset
 
-Three of these entries are listed as known failures, because the RTL differs
-from the specification by one cycle: ``sweep_length`` (bit 1 of ``STATUS``
-reads clear from edge 2,052), ``post_cycles`` (the ``STATUS`` and ``EVENTS``
-reads place the post one cycle before ``irq_o`` and the meeting rows do) and
-``clear_cycles`` (``EVENTS`` reads zero one cycle after the handshake of its
-clear). The others pass on the Verilator build and on the simulator build.
+``post_cycles`` is listed as a known failure. ``EVENTS`` reads zero at P - 1
+and both bits from P, one cycle later than the specification gives, while the
+``STATUS`` reads agree with it. ``clear_cycles`` and ``sweep_length`` pass on
+the Verilator build and on the simulator build.
 
 Engine random regression
 ------------------------

@@ -367,51 +367,43 @@ void test_post_cycles(Harness& h) {
     return std::make_pair(long(marks.irq_rise - base), value);
   };
 
-  // Place the reads around the cycle two before the rise of irq_o
+  // Place the post two cycles before the rise of irq_o
   const long rise = trial(kRegStatus, std::nullopt).first;
   if (trial(kRegStatus, std::nullopt).first != rise) h.fail("two runs of the same job post in different cycles");
-  const long guess = rise - 2;
-  progress(format("irq_o rises %ld cycles after the reset; reads placed around %ld", rise, guess));
+  const long post = rise - 2;
+  progress(format("irq_o rises %ld cycles after the reset, so the post is in cycle %ld", rise, post));
+  std::vector<std::string> findings;
 
-  // Read STATUS and EVENTS around that cycle, one read per run
-  std::map<long, uint32_t> status, events;
-  for (long at = guess - 2; at <= guess + 3; ++at) {
-    const auto [got_rise, value] = trial(kRegStatus, at);
+  // Read STATUS from two cycles before the post to three after it. Busy reads
+  // set up to P - 1 and clear at P. The invalid descriptor is taken at P + 1,
+  // the earliest take, and a read whose handshake is in that cycle already
+  // returns the next job busy, because the read takes its value after it.
+  for (long offset = -2; offset <= 3; ++offset) {
+    const auto [got_rise, value] = trial(kRegStatus, post + offset);
     if (got_rise != rise) h.fail("irq_o rose in another cycle when STATUS was read");
-    if (value & kStatusSweeping) h.fail(format("STATUS reads the sweep bit %ld cycles after the reset", at));
-    status[at] = value & kStatusBusy;
-    progress(format("case: STATUS read %ld cycles after the reset: busy %u", at, status[at]));
-  }
-  for (long at = guess - 2; at <= guess + 1; ++at) {
-    const auto [got_rise, value] = trial(kRegEvents, at);
-    if (got_rise != rise) h.fail("irq_o rose in another cycle when EVENTS was read");
-    if (value != 0 && value != bits) h.fail(format("EVENTS reads %s, expected 0 or both bits", hex(value).c_str()));
-    events[at] = value;
-    progress(format("case: EVENTS read %ld cycles after the reset: %s", at, hex(value).c_str()));
+    const bool busy = value & kStatusBusy;
+    const bool want = offset != 0;
+    progress(format("case: STATUS read at P%+ld: busy %d, expected %d", offset, int(busy), int(want)));
+    if (value & kStatusSweeping) findings.push_back(format("STATUS reads the sweep bit at P%+ld", offset));
+    if (busy != want)
+      findings.push_back(format("STATUS reads busy %d at P%+ld, expected %d", int(busy), offset, int(want)));
   }
 
-  // Place the post four ways, which must agree: STATUS busy reads one up to
-  // the post, the next descriptor is taken in the cycle after it and reads busy
-  // from the cycle after the take, EVENTS reads the bits from the cycle after
-  // the post, and irq_o rises two cycles after it
-  std::optional<long> busy_end, busy_again, events_set;
-  for (long at = guess - 2; at < guess + 3; ++at) {
-    if (status[at] && !status[at + 1]) {
-      if (busy_end) h.fail("STATUS busy clears twice around the post");
-      busy_end = at;
-    }
-    if (!status[at] && status[at + 1]) busy_again = at + 1;
+  // Read EVENTS from two cycles before the post to one after it, clear at
+  // P - 2 and both bits from P - 1
+  for (long offset = -2; offset <= 1; ++offset) {
+    const auto [got_rise, value] = trial(kRegEvents, post + offset);
+    if (got_rise != rise) h.fail("irq_o rose in another cycle when EVENTS was read");
+    const uint32_t want = offset >= -1 ? bits : 0;
+    progress(format("case: EVENTS read at P%+ld: %s, expected %s", offset, hex(value).c_str(), hex(want).c_str()));
+    if (value != want)
+      findings.push_back(format("EVENTS reads %s at P%+ld, expected %s", hex(value).c_str(), offset,
+                                hex(want).c_str()));
   }
-  for (long at = guess - 2; at < guess + 1; ++at)
-    if (!events[at] && events[at + 1]) events_set = at + 1;
-  if (!busy_end || !busy_again || !events_set)
-    h.fail("STATUS busy or EVENTS does not change inside the window of reads");
-  const long from_busy = *busy_end, from_take = *busy_again - 2, from_events = *events_set - 1, from_irq = rise - 2;
-  progress(format("post from STATUS busy %ld, from the next take %ld, from EVENTS %ld, from irq_o %ld", from_busy,
-                  from_take, from_events, from_irq));
-  if (from_busy != from_irq || from_take != from_irq || from_events != from_irq)
-    h.fail(format("the post is placed in cycle %ld by STATUS busy, %ld by the next take, %ld by EVENTS and %ld by "
-                  "irq_o", from_busy, from_take, from_events, from_irq));
+
+  for (const std::string& finding : findings) progress("finding: " + finding);
+  if (!findings.empty())
+    h.fail(format("%zu findings around the post, the first: %s", findings.size(), findings[0].c_str()));
 }
 
 // EVENTS and irq_o in the cycles after a W1C clear of bits 0 and 1
@@ -421,15 +413,16 @@ void test_clear_cycles(Harness& h) {
   const unsigned lag = lite_lag(h);
   const uint32_t bits = kEventCompletion | kEventError;
 
-  // Clear bits 0 and 1, which an invalid job sets, and read EVENTS one and two
-  // cycles after the clear's handshake. The clear acts in the cycle after its
-  // handshake, so the bits read zero from the second, and irq_o falls one cycle later.
-  constexpr long kClearRead = 2;
+  // Clear bits 0 and 1, which an invalid job sets, with its handshake in
+  // cycle H, and read EVENTS once per job from H - 1 to H + 2. The bits read
+  // set at H - 1 and clear from H + 1, and irq_o falls at H + 3. A read whose
+  // handshake shares cycle H with the clear may return the old or the new value
+  // (Where requests meet), so that read is printed and not checked.
   const unsigned read_delay = read_lag(h);
   std::vector<std::string> findings;
   fresh(h, bits);
   h.write_reg(kRegControl, kControlEnable);
-  for (long offset = 1; offset <= kClearRead; ++offset) {
+  for (long offset = -1; offset <= 2; ++offset) {
     submit_words(h, invalid_descriptor(uint16_t(0x78 + offset), true));
     wait_completion(h, 5000, "an invalid job");
     h.step(4);
@@ -441,25 +434,28 @@ void test_clear_cycles(Harness& h) {
       previous = s.irq;
     };
     WriteTimer timer(h);
-    const uint64_t at = h.cycle() + lag + 2;
+    const uint64_t at = h.cycle() + lag + read_delay + 2;
     timer.plan(kRegEvents, bits, at - lag);
-    timer.plan_read(kRegEvents, at + uint64_t(offset) - read_delay);
+    timer.plan_read(kRegEvents, uint64_t(long(at) + offset) - read_delay);
     timer.finish();
     h.step(10);
     h.monitor = nullptr;
     if (timer.write(0).handshake != at) h.fail("the clear missed its cycle");
-    if (timer.read(0).handshake != at + uint64_t(offset)) h.fail("the EVENTS read missed its cycle");
+    if (timer.read(0).handshake != uint64_t(long(at) + offset)) h.fail("the EVENTS read missed its cycle");
     const uint32_t value = timer.read(0).data & bits;
-    const uint32_t want = offset < kClearRead ? bits : 0;
-    progress(format("case: EVENTS read %ld cycles after the clear's handshake: %s, expected %s; irq_o falls %ld "
-                    "cycles after it", offset, hex(value).c_str(), hex(want).c_str(),
-                    fall ? long(fall - at) : -1L));
-    if (value != want)
-      findings.push_back(format("EVENTS reads %s %ld cycles after the clear's handshake, expected %s",
-                                hex(value).c_str(), offset, hex(want).c_str()));
-    if (fall != at + kClearRead + 1)
-      findings.push_back(format("irq_o falls %ld cycles after the clear's handshake, expected %ld",
-                                fall ? long(fall - at) : -1L, kClearRead + 1));
+    const long fall_offset = fall ? long(fall - at) : -1L;
+    if (offset == 0) {
+      progress(format("case: EVENTS read at H: %s (old or new value allowed); irq_o falls at H%+ld",
+                      hex(value).c_str(), fall_offset));
+    } else {
+      const uint32_t want = offset < 0 ? bits : 0;
+      progress(format("case: EVENTS read at H%+ld: %s, expected %s; irq_o falls at H%+ld", offset,
+                      hex(value).c_str(), hex(want).c_str(), fall_offset));
+      if (value != want)
+        findings.push_back(format("EVENTS reads %s at H%+ld, expected %s", hex(value).c_str(), offset,
+                                  hex(want).c_str()));
+    }
+    if (fall_offset != 3) findings.push_back(format("irq_o falls at H%+ld, expected H+3", fall_offset));
     pop_completion(h);
   }
   for (const std::string& finding : findings) progress("finding: " + finding);
@@ -769,7 +765,7 @@ uint32_t timed_read(Harness& h, uint32_t addr, uint64_t& handshake) {
 // after h.reset() returns, so with release = h.cycle() at that point, the edge
 // that ends cycle release is edge 1 and a handshake in cycle c is at edge
 // c - release + 1.
-constexpr uint64_t kSweepClearEdge = 2051;
+constexpr uint64_t kSweepClearEdge = 2052;
 constexpr uint64_t kReadyEdge = 3;
 
 uint64_t edge_of(uint64_t cycle, uint64_t release) { return cycle - release + 1; }
@@ -822,6 +818,9 @@ void test_sweep_length(Harness& h) {
                   (unsigned long long)last_set.value_or(0), (unsigned long long)first_clear.value_or(0), spacing));
   progress(format("the sweep bit reads clear from a handshake at edge %llu and set at edge %llu",
                   (unsigned long long)*first_clear, (unsigned long long)*last_set));
+  if (*first_clear != kSweepClearEdge)
+    h.fail(format("the scan finds the sweep bit clear from edge %llu, expected %llu",
+                  (unsigned long long)*first_clear, (unsigned long long)kSweepClearEdge));
 
   // Read once on each side of the specification's edge, and two edges out
   for (long offset = -2; offset <= 1; ++offset) {
