@@ -583,6 +583,73 @@ and two without it on each build, 200 jobs in all. A longer run outside CI is, f
      - the same on the paged build, with random page sizes and ring levels
      - every job field, errors, aborts, resets, paged build
 
+Engine errors and meeting tests
+-------------------------------
+
+The build-and-probe engine's error and meeting tests run at the ports of
+``lhj_bp_top`` in its own testbench (the engine testbench README describes how
+they find phases and cycles). They are entries of ``dv/tests/bp_tests.txt``,
+and ``errors_round1``, ``reset_phases`` and ``abort_sweep`` also run on the
+bench built with ``TABLE_NUMBERS`` at 3 from ``dv/tests/bp_sweep_tests.txt``.
+Every failed or aborted job is followed by a clean job over the same buckets,
+whose probes carry the build keys of the failed job, so that a table entry
+left behind or a table number used twice shows as a wrong record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``errors_round0``, ``errors_round1``
+     - read SLVERR and DECERR, write SLVERR and DECERR and ``ABORT`` in the build phase, the probe phase, the wait for the deferred list's responses and on the last response, in round 0 or round 1. The status, the exact rounds, no new ARVALID or AWVALID from the cycle the specification gives, and no read or write open at the completion.
+     - Errors and abort
+   * - ``chain_round1``
+     - a header of the build chain changed after round 0 has read it: the resume page's count short of the resume point or one, a count of zero or above the capacity, size code 5 and an early last-page flag on the page after it, and an unaligned next page or one at 2^48 on the resume page. Each must give ``CHAIN_ERROR`` with two rounds, with no new request from the fifth cycle after the header's first beat.
+     - Page chains
+   * - ``reset_phases``
+     - a reset in each phase of round 0 and round 1, in fetch and validation and in the wait for the last response, a write presented in the first cycle after the reset, the reset values, and a clean job
+     - Reset
+   * - ``abort_sweep``
+     - ``ABORT`` in a sweep before a first round, which must report 0 rounds, and in a sweep between rounds, which must report the rounds whose build phase has started. ``STATUS`` is polled after the abort, and no read may show the job ended while the sweep between rounds runs. The reads are about five cycles apart, so the order of the sweep's end and the post is checked to that resolution.
+     - Where requests meet, sweep row
+   * - ``meet_abort_post``
+     - ``ABORT`` at every offset from 5 cycles before the post to 2 after it. ``ABORTED`` for 3 or more cycles before, ``OK`` from 2 cycles before, and the next job clean.
+     - Where requests meet, post row and idle abort
+   * - ``meet_abort_take``
+     - ``ABORT`` before the ``ENABLE`` write, and at every offset from 1 to 14 cycles after the take it starts. ``OK`` before, ``ABORTED`` after, with no memory request when the cut comes before the first read. An abort from 1 cycle after the take to 3 cycles before the post of the invalid job (which then is still in fetch or validation) must report 0 rounds, and a later one before the first read 0 or 1. An invalid job keeps its code at every offset, and each of the eight codes keeps it with the abort one cycle after the take.
+     - Where requests meet, fetch and validation row, Validation
+   * - ``meet_enable_take``
+     - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once, and the take so found must be the cycle after the post. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
+     - Where requests meet, ``ENABLE`` and take rows, Engine control
+   * - ``post_cycles``
+     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one register read per run. With the post P two cycles before the rise of ``irq_o``, ``STATUS`` busy must read set at P - 2 and P - 1, clear at P, and set from P + 1 to P + 3, because the next descriptor is taken at P + 1 and a read takes its value after its handshake. ``EVENTS`` must read zero at P - 2 and both bits from P - 1 to P + 1.
+     - Registers, Engine control
+   * - ``clear_cycles``
+     - bits 0 and 1 cleared with the handshake in cycle H, and ``EVENTS`` read once per job at H - 1 (bits set), H + 1 and H + 2 (clear). A read at H shares its cycle with the write, which may give the old or the new value, so it is printed and not checked. ``irq_o`` must fall at H + 3.
+     - Registers
+   * - ``meet_events``
+     - the clear of bits 0 and 1 with its handshake from 2 cycles before to 2 after the cycle before the post of an ``OUTPUT_FULL`` job, so that it acts from 2 cycles before to 2 after the cycle the block sets them. The bits stay set up to the meeting cycle and are cleared after it, and ``irq_o`` must read high from its rise until three cycles after a clear that acts after the set. Bit 2 is set three cycles after the handshake of a dropped submit, so its meeting clear would need a write one cycle after the submit, which the register port does not take. The test prints this instead of meeting bit 2.
+     - Where requests meet, ``EVENTS`` row
+   * - ``meet_cpl_pop``
+     - ``CPL_POP`` at every offset from 8 cycles before to 1 after the rise of ``irq_o`` for the record that fills the queue, which must leave 63 records in order. ``CPL_POP`` into an empty queue with its handshake 3 or 2 cycles before the post of a job must leave that job's record as the head, and 1 or 0 cycles before must remove it. Then 128 invalid jobs with a full ring, a full queue, two dropped submits and one take per pop.
+     - Where requests meet, both ``CPL_POP`` rows, Completion
+   * - ``meet_ring_submit``
+     - a submit into the full ring one cycle after the take that an ``ENABLE`` write starts, which must be accepted, then a full ring behind a running job and a submit at every offset from 2 cycles before to 4 after its post. The submit must be dropped up to the cycle before the take that the post starts (one cycle after the post, as ``meet_enable_take`` finds) and accepted from that take on, with the change found exactly once.
+     - Where requests meet, submit row
+   * - ``meet_errors``
+     - read and write errors in the cycle a malformed header is found and one cycle either side, a read and a write error in one cycle, and ``ABORT`` in the cycle of a read or write error and one cycle either side
+     - Where requests meet, error rows
+   * - ``sweep_length``
+     - the first read after a reset, presented from the first cycle, must have its handshake at edge 4, which checks the bench's edge numbering. ``STATUS`` is then read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended, and once each at edges 2,050 to 2,053. The scan and the single reads must both give bit 1 set up to edge 2,051 and clear from edge 2,052.
+     - Reset
+
+``post_cycles`` is listed as a known failure. ``EVENTS`` reads zero at P - 1
+and both bits from P, one cycle later than the specification gives, while the
+``STATUS`` reads agree with it. ``clear_cycles`` and ``sweep_length`` pass on
+the Verilator build and on the simulator build.
+
 Engine random regression
 ------------------------
 

@@ -61,6 +61,8 @@ struct Plan {
   uint64_t guard_bytes = 256;
   // Expect this status instead of the model's, for jobs that end on an injected error
   int forced_status = -1;
+  // Rounds that such a job may report, from 1 to the model's when left negative
+  int rounds_low = -1, rounds_high = -1;
   std::vector<GuardBand> guards;
   // Called once after the submit, before the wait for the completion
   std::function<void(tb::Harness&, JobChecker&)> after_submit;
@@ -86,6 +88,8 @@ void add_guard(tb::Harness& h, Plan& plan, uint64_t addr);
 // Descriptor words, and completion records read through the registers
 void submit(tb::Harness& h, const lhj_bp::Job& job);
 void submit_words(tb::Harness& h, const std::array<uint32_t, 16>& words);
+// A descriptor that fails validation on its bucket bits, so it touches no memory
+std::array<uint32_t, 16> invalid_descriptor(uint16_t tag, bool irq);
 unsigned completions_waiting(tb::Harness& h);
 Completion pop_completion(tb::Harness& h);
 Completion wait_completion(tb::Harness& h, uint64_t timeout, const std::string& what);
