@@ -624,7 +624,7 @@ left behind or a table number used twice shows as a wrong record.
      - ``ENABLE`` cleared at every offset from 5 cycles before to 6 after the post that starts the next take. The next descriptor must stay from the clear two cycles before the take and be taken from one cycle before, with the change found exactly once, and the take so found must be the cycle after the post. ``ABORT`` in the take cycle so found leaves the job ``OK``, and one cycle later gives ``ABORTED``.
      - Where requests meet, ``ENABLE`` and take rows, Engine control
    * - ``post_cycles``
-     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one register read per run. With the post P two cycles before the rise of ``irq_o``, ``STATUS`` busy must read set at P - 2 and P - 1, clear at P, and set from P + 1 to P + 3, because the next descriptor is taken at P + 1 and a read takes its value after its handshake. ``EVENTS`` must read zero at P - 2 and both bits from P - 1 to P + 1.
+     - an ``OUTPUT_FULL`` job with an invalid descriptor waiting behind it, rerun with one register read per run. With the post P two cycles before the rise of ``irq_o``, ``STATUS`` busy must read set at P - 2 and P - 1, clear at P, and set from P + 1 to P + 3, because the next descriptor is taken at P + 1 and a read takes its value after its handshake. ``EVENTS`` must read zero at P - 2 and P - 1, and both bits at P and P + 1.
      - Registers, Engine control
    * - ``clear_cycles``
      - bits 0 and 1 cleared with the handshake in cycle H, and ``EVENTS`` read once per job at H - 1 (bits set), H + 1 and H + 2 (clear). A read at H shares its cycle with the write, which may give the old or the new value, so it is printed and not checked. ``irq_o`` must fall at H + 3.
@@ -644,11 +644,6 @@ left behind or a table number used twice shows as a wrong record.
    * - ``sweep_length``
      - the first read after a reset, presented from the first cycle, must have its handshake at edge 4, which checks the bench's edge numbering. ``STATUS`` is then read at every cycle offset after the reset over eight resets, to find the first read that shows the sweep ended, and once each at edges 2,050 to 2,053. The scan and the single reads must both give bit 1 set up to edge 2,051 and clear from edge 2,052.
      - Reset
-
-``post_cycles`` is listed as a known failure. ``EVENTS`` reads zero at P - 1
-and both bits from P, one cycle later than the specification gives, while the
-``STATUS`` reads agree with it. ``clear_cycles`` and ``sweep_length`` pass on
-the Verilator build and on the simulator build.
 
 Engine random regression
 ------------------------

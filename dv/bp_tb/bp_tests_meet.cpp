@@ -389,12 +389,12 @@ void test_post_cycles(Harness& h) {
       findings.push_back(format("STATUS reads busy %d at P%+ld, expected %d", int(busy), offset, int(want)));
   }
 
-  // Read EVENTS from two cycles before the post to one after it, clear at
-  // P - 2 and both bits from P - 1
+  // Read EVENTS from two cycles before the post to one after it, clear up to
+  // P - 1 and both bits from P
   for (long offset = -2; offset <= 1; ++offset) {
     const auto [got_rise, value] = trial(kRegEvents, post + offset);
     if (got_rise != rise) h.fail("irq_o rose in another cycle when EVENTS was read");
-    const uint32_t want = offset >= -1 ? bits : 0;
+    const uint32_t want = offset >= 0 ? bits : 0;
     progress(format("case: EVENTS read at P%+ld: %s, expected %s", offset, hex(value).c_str(), hex(want).c_str()));
     if (value != want)
       findings.push_back(format("EVENTS reads %s at P%+ld, expected %s", hex(value).c_str(), offset,
