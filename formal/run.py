@@ -44,6 +44,8 @@ PROOFS = [
     ("fill_readout", "formal/lhj_fill_readout.sby", None),
     ("meta_page_close_bound", "formal/lhj_meta_page.sby", "bound"),
     ("meta_page_close_reach", "formal/lhj_meta_page.sby", "reach"),
+    ("meta_page_walk", "formal/lhj_meta_page.sby", "walk"),
+    ("meta_page_walk_reach", "formal/lhj_meta_page.sby", "walk_reach"),
     ("hist_page_count", "formal/lhj_hist_page.sby", "count"),
     ("hist_page_derived", "formal/lhj_hist_page.sby", "derived"),
     ("hist_page_reach", "formal/lhj_hist_page.sby", "reach"),

@@ -332,7 +332,7 @@ module lhj_meta_page
   `LHJ_ASSERT(
       CloseOnlyInPass_A,
       close_valid_i |-> phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE, PHASE_ABORT})
-  `LHJ_ASSERT(ClosedBeforeWalk_A, start |-> !close_valid && !out_valid_q)
+  `LHJ_ASSERT(NoCloseInWalk_A, close_valid_i |-> !walk_q && !wait_q)
   `LHJ_ASSERT(CloseCountInRange_A, close_count <= CLOSE_COUNT_W'(CLOSE_DEPTH))
   `LHJ_ASSERT(StrobesContiguous_A,
               directory_send_q |-> filled_q[0] && (filled_q & (filled_q + 1'b1)) == '0)
@@ -341,5 +341,6 @@ module lhj_meta_page
   `LHJ_ASSERT_KNOWN(ResponseKnown_A, take && state_rsp_i.has_page, state_rsp_i)
   `LHJ_COVER(LinesHeld_C, hold_q && line_valid_i)
   `LHJ_COVER(CloseQueueHalf_C, 32'(close_count) >= CLOSE_DEPTH / 2)
+  `LHJ_COVER(WalkMeetsCloses_C, start && close_valid)
 
 endmodule
