@@ -346,6 +346,56 @@ only if the abort spares a job whose metadata ends as the request arrives. An ab
 the clear or the prefix walk stops it, and the next job clears again from its
 first row.
 
+Paged directory walk
+--------------------
+
+In ``PHASE_META`` of the paged build, ``lhj_meta_page`` reads the chain of every
+partition from hist in partition order and places its entry in the directory
+line. For a chain with a page it first writes the header of the last page. The
+write register takes the directory line when one is complete, otherwise the
+next closed-page header, otherwise the last-page header of the chain in hand.
+
+The sequencer enters ``PHASE_META`` once fill has sent its last line and flush
+has issued the AW of every staged entry. Closed-page headers can still wait in
+the queue and the write register at that point. Flush frees a staging entry
+only when its W beats have been sent, and a header enters flush only through a
+free entry, so with a slow W channel the walk starts with headers queued. A
+temporary probe in a run of ``paged_take_walk``, whose WREADY is high a quarter
+of the time, saw three of its four walks start with 6, 1 and 1 headers queued
+behind a loaded write register. In every timing of the fabric's responses, the
+walk still writes each directory line, header and completion in the order that
+the interface specification gives, for these reasons:
+
+- Directory lines and last-page headers are loaded only after the walk has
+  started, so their AWs follow the AW of every data line.
+- Hist places lines, and so closes pages, only in ``PHASE_SCATTER`` to
+  ``PHASE_SETTLE``. No closed page joins the queue once the walk runs, and the
+  queue only empties.
+- A chain with a page is placed in the directory only after its last-page
+  header has been loaded, and that header is loaded only while no closed-page
+  header waits. Flush issues the AWs in the order in which it takes the writes,
+  so a directory line that lists a chain follows every closed-page header of
+  the job.
+- Meta pulses done only once the queue and the write register are empty and
+  flush has no write outstanding, so every header has its response before the
+  completion is posted.
+- Hist answers a directory read only once its take queue is empty and no page
+  count is in flight. Every line has its address before the walk starts, so
+  every take of the job is queued by then, and the read returns the final
+  count. A closed-page header holds its page, the next page and a full page of
+  tuples, all fixed when the page closed, and no page count.
+
+A directory line whose partitions have no page lists no chain, and it can be
+written ahead of closed-page headers that still wait. The interface leaves the
+order of those writes free.
+
+The ``meta_page_walk`` proof shows the third and fourth reasons for one job
+from reset, without a bound, and takes the second as an assumption, which
+``NoCloseInWalk_A`` checks in simulation. ``meta_page_walk_reach`` reaches a
+walk that starts with headers waiting and then loads a line that lists a
+chain. The read gate of the last reason is proved within the bound of the page
+state proofs and is met in simulation by ``paged_take_walk``.
+
 Skewed keys
 -----------
 
