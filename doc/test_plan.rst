@@ -472,19 +472,21 @@ trial, so a trial that misses its planned cycle fails.
      - take queue full (``TakeQueueFull_C``)
    * - ``paged_take_walk``
      - as ``paged_take_queue_full`` with 64-byte tuples and WREADY high with a probability of 0.25. The held lines keep flush full, so the headers of their closed pages wait in meta, and the directory walk starts while the last page counts are read and written. A directory read that does not wait for them reads a stale count or leaves a wrong one, which the directory check finds.
-     - directory read held by a page count (``DirectoryHeld_C``), known failure
+     - directory read held by a page count (``DirectoryHeld_C``), walk started with closed-page headers waiting (``WalkMeetsCloses_C``) and a line that lists a chain loaded after them (``WalkChainAfterWait_C``)
    * - ``paged_abort_takes``
      - paged build. The job of ``paged_take_queue_full`` at 8 partitions, with ``ABORT`` presented 0 to 24 cycles after the register write that follows the discard releasing the held round, one job per offset. Its handshake falls 6 to 30 cycles after that of the discard. Each job must complete ``ABORTED`` with a count of zero, write only inside the pages it took and its directory, and leave ``PAGE_COUNT`` between its first pages and all its pages taken. The same job then runs clean after every abort.
      - clear with takes queued (``ClearWithTakes_C``)
 
-``paged_take_walk`` fails on the block because the simulation assertion
-``ClosedBeforeWalk_A`` of ``lhj_meta_page``, which requires every closed-page
-header to be written before the directory walk starts, fires when the walk
-starts. With the assertions left out the written memory matches the model, and
-a copy whose directory read does not wait for the page counts fails the
-directory check. The cover points of the last column are those of the
-simulation binding of ``formal/lhj_hist_page_props.sv``. They lie outside
-``rtl/``, so ``make coverage`` does not count them.
+The walk of ``paged_take_walk`` starts while closed-page headers still wait in
+``lhj_meta_page``. The microarchitecture's section on the paged directory walk
+gives the order that still holds, and ``MetaPageChainAfterCloses_A``,
+``MetaPageDirectoryAfterCloses_A`` and ``MetaPageDoneAfterCloses_A`` check it.
+Mutant M69 of the mutant table drops the page-count gate from the read enable
+of the directory read, and ``paged_take_walk`` is its only test. The cover
+points ``TakeQueueFull_C``, ``DirectoryHeld_C`` and ``ClearWithTakes_C`` are
+those of the simulation binding of ``formal/lhj_hist_page_props.sv``, and
+``WalkChainAfterWait_C`` is that of ``formal/lhj_meta_page_props.sv``. They lie
+outside ``rtl/``, so ``make coverage`` does not count them.
 
 Constrained-random regression
 -----------------------------
