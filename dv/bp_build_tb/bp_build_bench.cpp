@@ -71,7 +71,11 @@ BuildBench::~BuildBench() { top_->final(); }
 
 void BuildBench::settle() { top_->eval(); }
 
+// Settle the inputs before the rising edge
+// Without it an input set since the last edge reaches the registers but not
+// the sampled values of the assertions, which then see the cycle before.
 void BuildBench::step() {
+  top_->eval();
   top_->clk_i = 1;
   top_->eval();
   ++cycle_;
