@@ -241,7 +241,9 @@ later round, a context freed while one of its tokens is in flight, DEFER and
 MATCH of one context, backpressure from the write port back to the read
 channel, a 128-byte record, an empty close line, ``TABLE_NUMBERS = 2``, an abort
 during a sweep between rounds and a reset in the build and in the probe phase
-were worked through and found sound. Test names refer to the engine's top-level
+were worked through and found sound. E11 was found later by the proof of the
+sequencer's completion bound (``bp_ctrl_seq``, see formal/README.rst, section
+Proofs). Test names refer to the engine's top-level
 list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``).
 
 .. list-table::
@@ -303,3 +305,8 @@ list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``
      - wrong specification
      - The interface now reads the next header only when the chain continues past the current page.
      - engine top ``sources``, ``chain_errors``
+   * - E11
+     - An abort meets a sweep between rounds. The units go idle while the sweep still runs, so the sequencer's count of idle cycles passes 1, the value at which the abort may end, and wraps at 4. Once the sweep ends, the completion waits until the count comes round to 1 again, up to three cycles more than the two idle cycles that an abort needs.
+     - latency
+     - The count of idle cycles stops at its last value, so the abort ends in the first cycle after the sweep in which the units have been idle for two cycles.
+     - proof ``bp_ctrl_seq`` (no test measures the cycles from the end of the sweep to the completion)

@@ -252,12 +252,15 @@ module lhj_bp_ctrl_seq
   end
 
   // Count idle cycles in the abort
+  // The count stops at its last value, because an abort that waits for a
+  // sweep stays idle for longer, and a count that wrapped would hold the post
+  // back by up to three cycles after the sweep ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_run_q <= '0;
     end else if (phase_q != BP_PHASE_ABORT || !units_idle_i) begin
       idle_run_q <= '0;
-    end else if (!abort_done) begin
+    end else if (idle_run_q != IDLE_RUN_W'(ABORT_IDLE_CYCLES - 1)) begin
       idle_run_q <= idle_run_q + 1'b1;
     end
   end
