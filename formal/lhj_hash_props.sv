@@ -4,7 +4,17 @@
 
 module lhj_hash_props
   import lhj_pkg::*;
-(
+#(
+    parameter int unsigned BITS_W = PART_W,
+    // Output beat of either instance, the partitioner's or the engine's
+    localparam type hash_out_t = struct packed {
+      logic [LANES-1:0][LANE_W-1:0] data;
+      logic [LANES-1:0]             lane_valid;
+      logic [LANES-1:0]             tuple_start;
+      logic [LANES-1:0][BITS_W-1:0] part;
+      logic                         last;
+    }
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -18,7 +28,7 @@ module lhj_hash_props
     input logic       part_valid_o,
     input logic       part_ready_i,
     // verilator lint_off UNUSEDSIGNAL
-    input part_beat_t part_o
+    input hash_out_t part_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -125,13 +135,16 @@ module lhj_hash_props
 
 endmodule
 
-bind lhj_hash lhj_hash_props u_hash_props (.*);
+bind lhj_hash lhj_hash_props #(.BITS_W(BITS_W)) u_hash_props (.*);
 
 `ifdef FORMAL
 
 module lhj_hash_formal
   import lhj_pkg::*;
-(
+#(
+    parameter int unsigned BITS_W = PART_W,
+    parameter type out_t = part_beat_t
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input job_cfg_t cfg_i,
@@ -141,7 +154,10 @@ module lhj_hash_formal
     input logic     part_ready_i
 );
 
-  lhj_hash u_dut (
+  lhj_hash #(
+      .BITS_W(BITS_W),
+      .out_t (out_t)
+  ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
@@ -153,6 +169,35 @@ module lhj_hash_formal
       .part_valid_o(),
       .part_ready_i(part_ready_i),
       .part_o      ()
+  );
+
+endmodule
+
+// Engine instance with 15-bit buckets
+module lhj_hash_bucket_formal
+  import lhj_pkg::*;
+  import lhj_bp_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input job_cfg_t cfg_i,
+    input logic     abort_i,
+    input logic     beat_valid_i,
+    input beat_t    beat_i,
+    input logic     part_ready_i
+);
+
+  lhj_hash_formal #(
+      .BITS_W(BUCKET_W),
+      .out_t (bucket_beat_t)
+  ) u_formal (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .abort_i     (abort_i),
+      .beat_valid_i(beat_valid_i),
+      .beat_i      (beat_i),
+      .part_ready_i(part_ready_i)
   );
 
 endmodule
