@@ -3,13 +3,14 @@
 VERILATOR ?= verilator
 BP_BUILD_TB_BUILD_DIR ?= build/bp_build_tb
 
-# The bench elaborates the build unit and the table with the RAM wrappers
+# The bench elaborates the build unit and the table with the RAM wrappers, and
+# binds the head bank's properties
 BP_BUILD_TB_SOURCES := $(wildcard dv/bp_build_tb/*.cpp)
 BP_BUILD_TB_HEADERS := $(wildcard dv/bp_build_tb/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h
 BP_BUILD_TB_RTL_SOURCES := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv rtl/common/lhj_mwq.sv \
 	rtl/common/lhj_ram_1p.sv rtl/units/lhj_bp_build_pkg.sv rtl/units/lhj_bp_build_bank.sv \
 	rtl/units/lhj_bp_build_links.sv rtl/units/lhj_bp_build.sv rtl/units/lhj_bp_table.sv \
-	dv/bp_build_tb/lhj_bp_build_tb_top.sv
+	formal/lhj_bp_build_bank_props.sv dv/bp_build_tb/lhj_bp_build_tb_top.sv
 
 BP_BUILD_TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) +incdir+rtl/common $(BP_BUILD_TB_RTL_SOURCES) \
 	--top-module lhj_bp_build_tb_top --assert --x-assign unique --x-initial unique $(TB_OPT_FLAGS) \

@@ -6,7 +6,9 @@ module lhj_bp_build_bank
   import lhj_pkg::*;
   import lhj_bp_pkg::*;
   import lhj_bp_build_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = HEAD_QUEUE_DEPTH
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,7 +31,7 @@ module lhj_bp_build_bank
     output node_link_t link_o
 );
 
-  localparam int unsigned QUEUE_COUNT_W = $clog2(HEAD_QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
     head_update_t update;
@@ -62,7 +64,7 @@ module lhj_bp_build_bank
   lhj_mwq #(
       .data_t(head_update_t),
       .PUSH  (LANES),
-      .DEPTH (HEAD_QUEUE_DEPTH)
+      .DEPTH (QUEUE_DEPTH)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
