@@ -4,6 +4,9 @@ FORMAL_RUNNER := formal/run.py
 FORMAL_TIMEOUT ?= 1800
 SVA_BIND_FILES := $(shell cat formal/lhj_sva.f)
 
+# The engine's property modules, bound into its unit and top-level benches
+BP_SVA_BIND_FILES := $(shell cat formal/lhj_bp_sva.f)
+
 # Bind the property modules into the simulation builds and the fill testbench
 TB_VERILATOR_FLAGS += -f formal/lhj_sva.f
 FILL_TB_VERILATOR_FLAGS += -f formal/lhj_sva.f

@@ -5,7 +5,11 @@
 module lhj_bp_wr
   import lhj_pkg::*;
   import lhj_bp_pkg::*;
-(
+#(
+    // Sixteen slots of 512 bytes last 256 cycles at 32 bytes a cycle, while a
+    // write takes about 150 from AW to B against a 120-cycle memory.
+    parameter int unsigned SLOT_COUNT = BP_WR_OUTSTANDING
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -55,9 +59,6 @@ module lhj_bp_wr
   localparam int unsigned STAGE_WIDTH = LINE_BYTES + LINE_W;
   localparam int unsigned BURST_LEN_W = $clog2(BP_WR_BURST_BEATS);
 
-  // Sixteen slots of 512 bytes last 256 cycles at 32 bytes a cycle, while a
-  // write takes about 150 from AW to B against a 120-cycle memory.
-  localparam int unsigned SLOT_COUNT = BP_WR_OUTSTANDING;
   localparam int unsigned BEAT_ADDR_LSB = $clog2(STRB_W);
   localparam int unsigned BLOCK_ADDR_LSB = $clog2(BP_WR_BURST_BEATS * STRB_W);
 
