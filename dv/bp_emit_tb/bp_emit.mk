@@ -7,7 +7,7 @@ BP_EMIT_TB_JOBS ?= $(or $(JOBS),2)
 BP_EMIT_TB_SOURCES := $(wildcard dv/bp_emit_tb/*.cpp)
 BP_EMIT_TB_HEADERS := $(wildcard dv/bp_emit_tb/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h
 BP_EMIT_TB_RTL_SOURCES := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv rtl/common/lhj_fifo.sv \
-	rtl/units/lhj_bp_emit_pack.sv rtl/units/lhj_bp_emit.sv
+	rtl/units/lhj_bp_emit_pack.sv rtl/units/lhj_bp_emit.sv formal/lhj_bp_emit_props.sv
 
 BP_EMIT_TB_VERILATOR_FLAGS := --cc --exe --build -j $(BP_EMIT_TB_JOBS) +incdir+rtl/common $(BP_EMIT_TB_RTL_SOURCES) \
 	--top-module lhj_bp_emit --assert --x-assign unique --x-initial unique $(TB_OPT_FLAGS) \
