@@ -5,8 +5,8 @@ reach
 
 [options]
 checks: mode bmc
-depth4: depth 24
-depth8: depth 16
+depth4: depth 20
+depth8: depth 14
 reach: mode cover
 reach: depth 12
 

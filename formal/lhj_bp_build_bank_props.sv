@@ -65,14 +65,19 @@ module lhj_bp_build_bank_props
   logic [HEAD_ROW_W-1:0] watched_row_q;
   logic watch_choice;
   logic [LANE_INDEX_W-1:0] lane_choice;
+  logic [LANE_INDEX_W-1:0] lane_choice_q;
 
+  // Register the lane choice
+  // An undriven choice reaches every reader as a separate undefined value, so
+  // a choice read in several places is taken through a register.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) watched_row_q <= row_choice;
+    lane_choice_q <= lane_choice;
   end
 
   assign watched_row = watched_row_q;
   assign watch_arm = watch_choice;
-  assign watch_lane = lane_choice;
+  assign watch_lane = lane_choice_q;
 `else
   logic [HEAD_ROW_W-1:0] watched_row_q;
   logic row_open_q;
