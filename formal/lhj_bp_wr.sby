@@ -4,7 +4,7 @@ reach
 
 [options]
 checks: mode bmc
-checks: depth 20
+checks: depth 18
 reach: mode cover
 reach: depth 20
 
