@@ -25,7 +25,8 @@ PROOFS = [
     ("rd_ownership", "formal/lhj_rd.sby", "ownership"),
     ("rd_counts", "formal/lhj_rd.sby", "counts"),
     ("rd_rotate", "formal/lhj_rd_rotate.sby", None),
-    ("hash", "formal/lhj_hash.sby", None),
+    ("hash", "formal/lhj_hash.sby", "partition"),
+    ("hash_bucket", "formal/lhj_hash.sby", "bucket"),
     ("flush_credits", "formal/lhj_flush.sby", "credits"),
     ("flush_order", "formal/lhj_flush.sby", "order"),
     ("hist_bank_rows2", "formal/lhj_hist_bank.sby", "rows2"),
@@ -47,6 +48,15 @@ PROOFS = [
     ("hist_page_count", "formal/lhj_hist_page.sby", "count"),
     ("hist_page_derived", "formal/lhj_hist_page.sby", "derived"),
     ("hist_page_reach", "formal/lhj_hist_page.sby", "reach"),
+    ("bp_build_bank4", "formal/lhj_bp_build_bank.sby", "depth4"),
+    ("bp_build_bank8", "formal/lhj_bp_build_bank.sby", "depth8"),
+    ("bp_build_bank_reach", "formal/lhj_bp_build_bank.sby", "reach"),
+    ("bp_ctrl_seq", "formal/lhj_bp_ctrl_seq.sby", None),
+    ("bp_wr", "formal/lhj_bp_wr.sby", "slots4"),
+    ("bp_wr_reach", "formal/lhj_bp_wr.sby", "reach"),
+    ("bp_emit_contexts", "formal/lhj_bp_emit.sby", "contexts"),
+    ("bp_emit_counts", "formal/lhj_bp_emit.sby", "counts"),
+    ("bp_emit_reach", "formal/lhj_bp_emit.sby", "reach"),
 ]
 MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 
