@@ -391,7 +391,13 @@ module lhj_bp_build
   // Assertions
 `ifndef SYNTHESIS
   logic [LANES-1:0] node_lane_valid;
+  logic [TABLE_BANKS-1:0] bank_conflict;
   assign node_lane_valid = held_q.lane_valid & node_lane;
+
+  // Mark banks that take two or more lanes of one beat
+  for (genvar bank = 0; bank < TABLE_BANKS; bank++) begin : gen_conflict
+    assign bank_conflict[bank] = !$onehot0(bank_update_valid[bank]);
+  end
 `endif
 
   `LHJ_ASSERT(NodeLanesPrefix_A,
@@ -408,5 +414,6 @@ module lhj_bp_build
   `LHJ_COVER(SameBucketInBeat_C, advance && (inner_valid != '0))
   `LHJ_COVER(HeadQueueFull_C, held_valid_q && !queues_ready)
   `LHJ_COVER(TailTuple_C, advance && (tail_start != '0))
+  `LHJ_COVER(BankConflict_C, advance && (bank_conflict != '0))
 
 endmodule

@@ -563,6 +563,23 @@ module lhj_bp_ctrl_seq
   `LHJ_COVER(EmptyJob_C, cpl_push_o && status_q == BP_STATUS_OK && rounds_q == '0)
   `LHJ_COVER(SweepInJob_C, sweep_start_o && job_q)
   `LHJ_COVER(ThreeRounds_C, round_begin && round_q.round == ROUND_W'(1) && !first_round_q)
+  `LHJ_COVER(TableWrap_C, round_begin && (phase_q == BP_PHASE_SWEEP) && job_q)
+
+  // Completion statuses
+  `LHJ_COVER(StatusOk_C, cpl_push_o && (status_q == BP_STATUS_OK))
+  `LHJ_COVER(StatusBadBits_C, cpl_push_o && (status_q == BP_STATUS_BAD_BITS))
+  `LHJ_COVER(StatusBadTuple_C, cpl_push_o && (status_q == BP_STATUS_BAD_TUPLE))
+  `LHJ_COVER(StatusBadPage_C, cpl_push_o && (status_q == BP_STATUS_BAD_PAGE))
+  `LHJ_COVER(StatusBadOutAddr_C, cpl_push_o && (status_q == BP_STATUS_BAD_OUT_ADDR))
+  `LHJ_COVER(StatusBadOvfAddr_C, cpl_push_o && (status_q == BP_STATUS_BAD_OVF_ADDR))
+  `LHJ_COVER(StatusBadHash_C, cpl_push_o && (status_q == BP_STATUS_BAD_HASH))
+  `LHJ_COVER(StatusBadRange_C, cpl_push_o && (status_q == BP_STATUS_BAD_RANGE))
+  `LHJ_COVER(StatusBadOverflow_C, cpl_push_o && (status_q == BP_STATUS_BAD_OVERFLOW))
+  `LHJ_COVER(StatusReadError_C, cpl_push_o && (status_q == BP_STATUS_READ_ERROR))
+  `LHJ_COVER(StatusWriteError_C, cpl_push_o && (status_q == BP_STATUS_WRITE_ERROR))
+  `LHJ_COVER(StatusAborted_C, cpl_push_o && (status_q == BP_STATUS_ABORTED))
+  `LHJ_COVER(StatusChainError_C, cpl_push_o && (status_q == BP_STATUS_CHAIN_ERROR))
+  `LHJ_COVER(StatusOutputFull_C, cpl_push_o && (status_q == BP_STATUS_OUTPUT_FULL))
 
   // Aborts
   `LHJ_ASSERT(AbortStopsWork_A,

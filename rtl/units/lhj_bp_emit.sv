@@ -642,6 +642,12 @@ module lhj_bp_emit
   `LHJ_COVER(PartialCloseLine_C, line_fire && line_o.close && (line_o.strb != '0))
   `LHJ_COVER(LineHeldInAbort_C, abort_i && line_valid_o && !line_ready_i)
   `LHJ_COVER(LastTokenInAbort_C, abort_i && (stage_valid_q & stage_last_q) != '0)
+
+  // Record sizes of 16, 32, 64 and 128 bytes
+  `LHJ_COVER(Record16_C, (taken_results != '0) && (record_shift_q == 3'd1))
+  `LHJ_COVER(Record32_C, (taken_results != '0) && (record_shift_q == 3'd2))
+  `LHJ_COVER(Record64_C, (taken_results != '0) && (record_shift_q == 3'd3))
+  `LHJ_COVER(Record128_C, (taken_results != '0) && (record_shift_q == 3'd4))
 `endif
 
 endmodule

@@ -257,4 +257,53 @@ module lhj_bp_probe_hop
   `LHJ_ASSERT(TakenWaiting_A, (taken_o & ~wait_i) == '0)
   `LHJ_COVER(AllSlotsBusy_C, valid_q[0] == '1)
 
+`ifndef SYNTHESIS
+  localparam int unsigned LONG_WALK = 16;
+
+  logic [NODE_BANKS-1:0] bank_contended;
+  logic [NODE_BANKS-1:0] bank_port_held;
+  logic [CONTEXTS-1:0][4:0] walk_hops_q;
+  logic [CONTEXTS-1:0] walk_long;
+
+  // Mark banks with a candidate and another waiting context, and candidates
+  // whose token port is closed
+  for (genvar bank = 0; bank < NODE_BANKS; bank++) begin : gen_bank_cover
+    logic [CONTEXTS-1:0] waiting;
+    for (genvar context_id = 0; context_id < CONTEXTS; context_id++) begin : gen_waiting
+      assign waiting[context_id] = wait_i[context_id] && !taken_q[context_id] &&
+          (bank_i[context_id] == NODE_BANK_W'(bank));
+    end
+    assign bank_contended[bank] = bank_valid_q[bank] && (waiting != '0);
+    assign bank_port_held[bank] = bank_valid_q[bank] && !port_open_i[bank_context_q[bank][0]];
+  end
+
+  // Count the hops of each walk up to LONG_WALK
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_hops_q <= '0;
+    end else if (abort_i) begin
+      walk_hops_q <= '0;
+    end else begin
+      for (int unsigned context_id = 0; context_id < CONTEXTS; context_id++) begin
+        if (issue_o[context_id] && (walk_hops_q[context_id] < 5'(LONG_WALK))) begin
+          walk_hops_q[context_id] <= walk_hops_q[context_id] + 1'b1;
+        end
+      end
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        if (result_valid_o[slot] && result_end_o[slot]) begin
+          walk_hops_q[result_context_o[slot]] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar context_id = 0; context_id < CONTEXTS; context_id++) begin : gen_walk_cover
+    assign walk_long[context_id] = (walk_hops_q[context_id] == 5'(LONG_WALK));
+  end
+`endif
+
+  `LHJ_COVER(BankConflict_C, bank_contended != '0)
+  `LHJ_COVER(EmitHoldsHop_C, (bank_port_held != '0) && (slot_issue != '0))
+  `LHJ_COVER(LongWalk_C, walk_long != '0)
+
 endmodule
