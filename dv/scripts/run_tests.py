@@ -2,8 +2,8 @@
 """Top-level test runner"""
 
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
 import subprocess
 import sys
@@ -14,6 +14,49 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_LIST = ROOT / "dv" / "tests" / "tests.txt"
 DEFAULT_TIMEOUT = 900
+
+
+class JobSlots:
+    """Job slots shared with make through its jobserver, or a plain count without one.
+
+    The first worker runs on the slot that make gave the runner. Every other
+    worker takes a token from the jobserver for each test and gives it back
+    after the test, so lists that make starts side by side keep to its job
+    limit and share the slots as their tests end."""
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[len("fifo:"):], os.O_RDWR)
+            else:
+                read_fd, write_fd = (int(number) for number in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            self.read_fd = self.write_fd = None
+
+    @property
+    def shared(self):
+        return self.read_fd is not None
+
+    def take(self):
+        if not self.shared:
+            return None
+        while True:
+            try:
+                return os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.write_fd, token)
 
 
 class Entry:
@@ -57,6 +100,21 @@ def parse_list(path, default_timeout):
     return entries
 
 
+def work(slots, own_slot, pending, done, binary, log_dir):
+    """Run entries from the queue until it is empty, one slot for each test"""
+    while True:
+        token = None if own_slot else slots.take()
+        try:
+            entry = pending.get_nowait()
+        except queue.Empty:
+            slots.give(token)
+            return
+        try:
+            done.put((entry, run_entry(binary, entry, log_dir)))
+        finally:
+            slots.give(token)
+
+
 def run_entry(binary, entry, log_dir):
     """Run one test and return (passed, reason, seconds)"""
     command = [str(binary), "--test", entry.name, "--seed", entry.seed] + entry.args
@@ -94,8 +152,13 @@ def main():
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--log-dir", type=Path, default=ROOT / "build" / "test" / "logs", help="test logs")
     parser.add_argument("--filter", default="", help="run only tests whose name matches this pattern")
-    parser.add_argument("--skip-rate", action="store_true", help="leave out the entries marked rate")
+    rate = parser.add_mutually_exclusive_group()
+    rate.add_argument("--skip-rate", action="store_true", help="leave out the entries marked rate")
+    rate.add_argument("--only-rate", action="store_true", help="run only the entries marked rate")
+    parser.add_argument("--name", default="", help="prefix of the progress lines, for lists run side by side")
+    parser.add_argument("--in-order", action="store_true", help="start the entries in the order of the list")
     options = parser.parse_args()
+    prefix = f"{options.name}: " if options.name else ""
 
     try:
         entries = parse_list(options.list, options.timeout)
@@ -109,7 +172,13 @@ def main():
         skipped = [entry.label for entry in entries if entry.rate]
         entries = [entry for entry in entries if not entry.rate]
         if skipped:
-            print(f"run_tests: leaving out {len(skipped)} rate entries: {', '.join(skipped)}", flush=True)
+            print(f"{prefix}run_tests: leaving out {len(skipped)} rate entries: {', '.join(skipped)}", flush=True)
+    if options.only_rate:
+        entries = [entry for entry in entries if entry.rate]
+        if not entries:
+            print(f"{prefix}run_tests: no rate entries in {options.list}", flush=True)
+            print("0 passed, 0 failed")
+            return 0
     if not entries:
         print(f"run_tests: no tests in {options.list}", file=sys.stderr)
         print("0 passed, 1 failed")
@@ -119,40 +188,50 @@ def main():
     binary = options.binary.resolve()
     if not binary.is_file() or not os.access(binary, os.X_OK):
         for entry in entries:
-            print(f"FAIL  {entry.label}: binary {options.binary} not found")
+            print(f"{prefix}FAIL  {entry.label}: binary {options.binary} not found")
         print(f"0 passed, {len(entries)} failed")
         return 1
 
     # Start the entries with the longest time limits first, so that a long test
-    # does not end the run alone
-    entries = sorted(entries, key=lambda entry: -entry.timeout)
+    # does not end the run alone, unless the list gives the order
+    if not options.in_order:
+        entries = sorted(entries, key=lambda entry: -entry.timeout)
 
     options.log_dir.mkdir(parents=True, exist_ok=True)
-    print(f"running {len(entries)} tests from {options.list.name}, {options.jobs} at a time", flush=True)
+    slots = JobSlots()
+    shared = ", sharing make's job slots" if slots.shared else ""
+    print(f"{prefix}running {len(entries)} tests from {options.list.name}, {options.jobs} at a time{shared}",
+          flush=True)
+
+    pending = queue.Queue()
+    for entry in entries:
+        pending.put(entry)
+    done = queue.Queue()
+    workers = [threading.Thread(target=work, args=(slots, index == 0, pending, done, binary, options.log_dir),
+                                daemon=True) for index in range(max(1, min(options.jobs, len(entries))))]
+    for worker in workers:
+        worker.start()
 
     passed = failed = known_failed = 0
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(run_entry, binary, entry, options.log_dir): entry for entry in entries}
-        for future in concurrent.futures.as_completed(futures):
-            entry = futures[future]
-            ok, reason, seconds, log_path = future.result()
-            with lock:
-                if ok and entry.known:
-                    passed += 1
-                    print(f"PASS  {entry.label} ({seconds:.1f} s), listed as a known issue", flush=True)
-                elif ok:
-                    passed += 1
-                    print(f"PASS  {entry.label} ({seconds:.1f} s)", flush=True)
-                elif entry.known:
-                    known_failed += 1
-                    print(f"KNOWN {entry.label} ({seconds:.1f} s): {reason}", flush=True)
-                else:
-                    failed += 1
-                    print(f"FAIL  {entry.label} ({seconds:.1f} s): {reason} [log {log_path}]", flush=True)
+    for _ in entries:
+        entry, (ok, reason, seconds, log_path) = done.get()
+        if ok and entry.known:
+            passed += 1
+            print(f"{prefix}PASS  {entry.label} ({seconds:.1f} s), listed as a known issue", flush=True)
+        elif ok:
+            passed += 1
+            print(f"{prefix}PASS  {entry.label} ({seconds:.1f} s)", flush=True)
+        elif entry.known:
+            known_failed += 1
+            print(f"{prefix}KNOWN {entry.label} ({seconds:.1f} s): {reason}", flush=True)
+        else:
+            failed += 1
+            print(f"{prefix}FAIL  {entry.label} ({seconds:.1f} s): {reason} [log {log_path}]", flush=True)
+    for worker in workers:
+        worker.join()
 
     if known_failed:
-        print(f"{known_failed} known issues failed as listed")
+        print(f"{prefix}{known_failed} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
