@@ -25,6 +25,7 @@ MODULE_LINE = re.compile(r"^\s*module\s+\w+")
 SPEC_LINES = re.compile(r"^(\d+)(?:-(\d+))?$")
 SPEC_POINT = re.compile(r"^(\d+):(\w+)$")
 SPEC_NAME = re.compile(r"^[A-Za-z_][\w.]*$")
+SPEC_TEXT = re.compile(r"^(\S+)\s+'([^']+)'(?::(\w+))?\s+(.*)$")
 
 
 class ReportError(Exception):
@@ -70,6 +71,15 @@ class Exclusion:
         self.point_line = None
         self.points = []
         self.line_count = 0
+
+        # Find a line named by its whole text, which must be on exactly one line
+        text = SPEC_TEXT.match(f"{path} {spec} {reason}")
+        if text:
+            found = [index for index, line in enumerate(source_lines(path), 1) if line.strip() == text.group(2)]
+            if len(found) != 1:
+                raise ReportError(f"exclusions line {number}: '{text.group(2)}' is on {len(found)} lines of {path}, "
+                                  "not on exactly one")
+            spec = f"{found[0]}:{text.group(3)}" if text.group(3) else str(found[0])
         match = SPEC_LINES.match(spec)
         point_match = SPEC_POINT.match(spec)
         if point_match:
@@ -233,9 +243,14 @@ def load_exclusions(path, sources):
         text = raw.strip()
         if not text or text.startswith("#"):
             continue
-        words = text.split(None, 2)
+        quoted = SPEC_TEXT.match(text)
+        if quoted:
+            spec = f"'{quoted.group(2)}'" + (f":{quoted.group(3)}" if quoted.group(3) else "")
+            words = [quoted.group(1), spec, quoted.group(4)]
+        else:
+            words = text.split(None, 2)
         if len(words) < 3 or not words[2].strip():
-            raise ReportError(f"{path}:{number}: expected 'file line|range|point reason'")
+            raise ReportError(f"{path}:{number}: expected 'file line|range|point|'text'[:point] reason'")
         if words[0] not in sources:
             raise ReportError(f"{path}:{number}: {words[0]} is not an RTL source")
         exclusions.append(Exclusion(number, words[0], words[1], words[2].strip()))
