@@ -681,6 +681,85 @@ void test_ring_and_queue(CtrlBench& bench, Random& random) {
   check_equal(bench.read(LHJ_BP_REG_CPL_HEAD_LO), 0, "head of an empty queue");
 }
 
+// Submits at every offset around the take of a descriptor, into a full ring and into one with three waiting
+// A job is held in its build phase while the descriptors queue behind it. Its
+// release starts the post and the take of the next descriptor, whose cycle a
+// reference trial finds. The interface drops a submit into a full ring one
+// cycle before the take and accepts one in the take cycle or later.
+void test_submit_meets_take(CtrlBench& bench, Random& random) {
+  bench.script.results = {1};
+  bench.script.deferred = {0};
+  Descriptor d = legal_descriptor(random, 0);
+  d.build_count = 1;
+  const uint16_t late_tag = 999;
+
+  // Queue jobs behind a held job, stage the late descriptor, and return the release cycle
+  auto fill_ring = [&](unsigned waiting, bool stage) {
+    bench.reset();
+    start_engine(bench);
+    bench.hold_done(true);
+    d.tag = 500;
+    bench.submit(d);
+    check(bench.wait_phase(kBuild), "held job did not reach its build phase");
+    for (unsigned job = 0; job < waiting; ++job) {
+      d.tag = uint16_t(job);
+      bench.submit(d);
+    }
+    check_equal(bench.ring_count(), waiting, "RING_COUNT behind the held job");
+    if (stage) {
+      d.tag = late_tag;
+      std::array<uint32_t, 16> words = d.words();
+      for (unsigned index = 0; index < 16; ++index) bench.write(LHJ_BP_REG_DESC(index), words[index]);
+    }
+    bench.idle_cycles(8);
+    bench.hold_done(false);
+    return bench.cycle();
+  };
+
+  // Run every job and return the tags in completion order
+  auto drain = [&](unsigned jobs) {
+    std::vector<uint16_t> tags;
+    for (unsigned job = 0; job < jobs; ++job) {
+      bench.wait_cpl_count(1);
+      Completion record = bench.pop_completion();
+      check_equal(record.status, LHJ_BP_STATUS_OK, "status of job " + std::to_string(record.tag));
+      tags.push_back(record.tag);
+    }
+    bench.idle_cycles(400);
+    check_equal(bench.cpl_count(), 0, "records after the last job");
+    check_equal(bench.ring_count(), 0, "descriptors after the last job");
+    return tags;
+  };
+
+  // Reference trial without the late submit
+  uint64_t release = fill_ring(64, false);
+  size_t from = bench.events.size();
+  bench.idle_cycles(400);
+  int64_t release_to_take = int64_t(first_phase_cycle(bench, from, kFetch) - 1) - int64_t(release);
+  check(release_to_take > 8, "take too soon after the release to place submits before it");
+  drain(65);
+
+  // Trials with a full ring and with three descriptors waiting, which accepts every submit
+  for (int trial = 0; trial < 17; ++trial) {
+    bool full = trial < 8;
+    int offset = full ? trial - 4 : trial - 12;
+    release = fill_ring(full ? 64 : 3, true);
+    bench.write_at(uint64_t(int64_t(release) + release_to_take + offset), LHJ_BP_REG_SUBMIT, 0);
+    bool dropped = full && offset < 0;
+    unsigned waiting = full ? 64 : 3;
+    std::string trial_name = " for a submit " + std::to_string(offset) + " cycles from the take with " +
+                             std::to_string(waiting) + " waiting";
+    check_equal(bench.read(LHJ_BP_REG_EVENTS) & LHJ_BP_EVENT_SUBMIT_OVERFLOW,
+                dropped ? LHJ_BP_EVENT_SUBMIT_OVERFLOW : 0u, "EVENTS" + trial_name);
+    std::vector<uint16_t> tags = drain(waiting + (dropped ? 1 : 2));
+    std::vector<uint16_t> expected = {500};
+    for (uint16_t job = 0; job < waiting; ++job) expected.push_back(job);
+    if (!dropped) expected.push_back(late_tag);
+    check(tags == expected, "completion order" + trial_name);
+    bench.write(LHJ_BP_REG_EVENTS, LHJ_BP_EVENT_SUBMIT_OVERFLOW);
+  }
+}
+
 // A CPL_POP that acts in the cycle of a post
 void test_pop_meets_post(CtrlBench& bench, Random& random) {
   start_engine(bench);
@@ -842,6 +921,7 @@ const std::vector<TestCase>& test_cases() {
       {"errors", test_errors},
       {"table_wrap", test_table_wrap},
       {"ring_and_queue", test_ring_and_queue},
+      {"submit_meets_take", test_submit_meets_take},
       {"pop_meets_post", test_pop_meets_post},
       {"irq_events", test_irq_events},
       {"enable_at_take", test_enable_at_take},
