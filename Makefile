@@ -29,16 +29,15 @@ include tools/tools.mk
 include tools/pnr.mk
 include tools/unit_eq.mk
 include formal/formal.mk
-include dv/coverage/coverage.mk
 include dv/bp.mk
 include tools/bp_sim.mk
+include dv/coverage/coverage.mk
 
 # Test lists and binaries
 TEST_RUNNER := dv/scripts/run_tests.py
-VERILATOR_BINARY := build/verilator/lhj_tb
 SMOKE_FILTER := ^smoke$$
 FULL_BINARY := $(SIM_BINARY)
-SMOKE_BINARY := $(VERILATOR_BINARY)
+SMOKE_BINARY := $(COVERAGE_BINARY_top)
 
 # Sum the runners' last lines, counting a run without one as a failure
 TEST_SUMMARY = awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed[FILENAME] = $$1; failed[FILENAME] = $$3 } \
@@ -80,42 +79,83 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 elab: $(addprefix elab-,$(BUILDS)) elab-bp
 
-# Run the model checks, the unit and top-level lists, then print one combined line
+# Model checks and list runs of make test
 MODEL_SELFTEST := build/model/lhj_model_selftest
 MODEL_DUMP := build/model/lhj_model_dump
 FILL_BINARY := build/fill_tb/lhj_fill_tb
 META_BINARY := build/meta_tb/lhj_meta_tb
 
+# Lists that run on Verilator share the coverage builds and their runs: the
+# entries without rate run once for both targets (coverage.mk), and the rate
+# entries run here. The partitioner's top-level and paged lists run on the
+# simulator, and its smoke test on the coverage build.
+TEST_SHARED := fill meta
+TEST_RUNS := full paged smoke $(addsuffix _rate,$(TEST_SHARED))
+TEST_CHECKS := model crosscheck
+TEST_BINARY_full := $(FULL_BINARY)
+TEST_LIST_full := dv/tests/tests.txt
+TEST_BINARY_paged := $(SIM_PAGED_BINARY)
+TEST_LIST_paged := dv/tests/paged_tests.txt
+TEST_BINARY_smoke := $(SMOKE_BINARY)
+TEST_LIST_smoke := dv/tests/tests.txt
+TEST_OPTIONS_smoke := --filter '$(SMOKE_FILTER)'
+$(foreach bench,$(TEST_SHARED) $(COVERAGE_BP_BENCHES), \
+  $(eval TEST_BINARY_$(bench)_rate ?= $(COVERAGE_BINARY_$(bench))) \
+  $(eval TEST_LIST_$(bench)_rate := $(COVERAGE_LIST_$(bench))) \
+  $(eval TEST_OPTIONS_$(bench)_rate := --only-rate))
+
+# Build, then run every check and list side by side under one job limit
+# Lists start in the order given, so the longest come first. A list whose
+# binary did not build fails each of its entries. The summary adds up the last
+# line of every log, counting a log without one as a failure.
+TEST_BUILD_JOBS ?= 4
+TEST_BUILD_THREADS ?= 2
+TEST_BINARIES = $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SIM_PAGED_BINARY) $(SMOKE_BINARY) \
+  $(foreach bench,$(TEST_SHARED),$(COVERAGE_BINARY_$(bench)))
+TEST_TARGETS = $(addprefix test-run-,$(TEST_RUNS)) $(foreach bench,$(TEST_SHARED),$(COVERAGE_DIR)/runs/$(bench).pass) \
+  $(addprefix test-check-,$(TEST_CHECKS))
+TEST_LOGS = $(foreach name,$(TEST_RUNS) $(TEST_CHECKS),build/test/$(name).log) \
+  $(foreach bench,$(TEST_SHARED),$(COVERAGE_DIR)/runs/$(bench).log)
+
+TEST_FIRST = $(COVERAGE_DIR)/runs/bp_top.pass test-run-bp_top_rate test-run-full test-run-paged test-run-bp_sim \
+  $(COVERAGE_DIR)/runs/bp_sweep.pass
+
 test:
-	@$(MAKE) $(MODEL_SELFTEST) $(MODEL_DUMP) $(FULL_BINARY) $(SIM_PAGED_BINARY) $(SMOKE_BINARY) $(FILL_BINARY) $(META_BINARY) \
-	  || { echo "0 passed, 1 failed"; exit 1; }
-	@mkdir -p build/test
+	@$(MAKE) test-lists TEST_LIST_BINARIES='$(TEST_BINARIES) $(BP_TEST_BINARIES)' \
+	  TEST_LIST_TARGETS='$(TEST_FIRST) $(filter-out $(TEST_FIRST),$(BP_TEST_TARGETS) $(TEST_TARGETS))' TEST_LIST_SHARED='$(TEST_SHARED) $(BP_TEST_SHARED)' \
+	  TEST_LIST_LOGS='$(TEST_LOGS) $(BP_TEST_LOGS)'
+
+.PHONY: test-lists
+test-lists:
 	@status=0; \
-	echo "test: reference model self-test"; \
-	$(MODEL_SELFTEST) 2>&1 | tee build/test/model.log || status=1; \
-	echo "test: reference model against NumPy"; \
-	$(PYTHON) dv/scripts/crosscheck.py --model-dump $(MODEL_DUMP) 2>&1 | tee build/test/crosscheck.log || status=1; \
-	echo "test: fill unit list on $(FILL_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(FILL_BINARY) --list dv/tests/fill_tests.txt \
-	  --log-dir build/test/fill --jobs $(JOBS) 2>&1 | tee build/test/fill.log || status=1; \
-	echo "test: metadata unit list on $(META_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(META_BINARY) --list dv/tests/meta_tests.txt \
-	  --log-dir build/test/meta --jobs $(JOBS) 2>&1 | tee build/test/meta.log || status=1; \
-	echo "test: top-level list on $(FULL_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(FULL_BINARY) --log-dir build/test/full --jobs $(JOBS) 2>&1 \
-	  | tee build/test/full.log || status=1; \
-	echo "test: paged list on $(SIM_PAGED_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(SIM_PAGED_BINARY) --list dv/tests/paged_tests.txt \
-	  --log-dir build/test/paged --jobs $(JOBS) 2>&1 | tee build/test/paged.log || status=1; \
-	echo "test: smoke tests on $(SMOKE_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(SMOKE_BINARY) --filter '$(SMOKE_FILTER)' \
-	  --log-dir build/test/smoke --jobs $(JOBS) 2>&1 \
-	  | tee build/test/smoke.log || status=1; \
-	$(MAKE) test-bp || status=1; \
-	touch $(BP_TEST_LOGS); \
-	$(TEST_SUMMARY) build/test/model.log build/test/crosscheck.log build/test/fill.log build/test/meta.log \
-	  build/test/full.log build/test/paged.log build/test/smoke.log $(BP_TEST_LOGS) || status=1; \
+	echo "test: building $(words $(TEST_LIST_BINARIES)) binaries"; \
+	$(MAKE) -k -j $(TEST_BUILD_JOBS) JOBS=$(TEST_BUILD_THREADS) $(TEST_LIST_BINARIES) || status=1; \
+	rm -rf build/test $(foreach bench,$(TEST_LIST_SHARED),$(COVERAGE_DIR)/runs/$(bench).pass \
+	  $(COVERAGE_DIR)/runs/$(bench).log); \
+	mkdir -p build/test $(COVERAGE_DIR)/runs; \
+	echo "test: running $(words $(TEST_LIST_TARGETS)) lists and checks, $(JOBS) jobs at a time"; \
+	$(MAKE) -k -j $(JOBS) $(TEST_LIST_TARGETS) || status=1; \
+	touch $(TEST_LIST_LOGS); \
+	echo "test: summary of $(words $(TEST_LIST_LOGS)) logs"; \
+	$(TEST_SUMMARY) $(TEST_LIST_LOGS) || status=1; \
 	exit $$status
+
+# One list on one binary, with the options of its name
+# A run never stops make, so that every list runs and reports.
+test-run-%:
+	@mkdir -p build/test
+	@echo "test: $(TEST_LIST_$*) $(TEST_OPTIONS_$*) on $(TEST_BINARY_$*)"
+	+@$(PYTHON) $(TEST_RUNNER) --name $* --binary $(TEST_BINARY_$*) --list $(TEST_LIST_$*) $(TEST_OPTIONS_$*) \
+	  --log-dir build/test/$* --jobs $(JOBS) 2>&1 | tee build/test/$*.log || true
+
+# Model checks
+test-check-model:
+	@echo "test: reference model self-test"
+	@$(MODEL_SELFTEST) 2>&1 | tee build/test/model.log || true
+
+test-check-crosscheck:
+	@echo "test: reference model against NumPy"
+	@$(PYTHON) dv/scripts/crosscheck.py --model-dump $(MODEL_DUMP) 2>&1 | tee build/test/crosscheck.log || true
 
 # Synthesis of each full-size build with the RAM macros
 # The builds run one after the other to keep to JOBS threads. A failed run or

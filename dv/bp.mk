@@ -26,44 +26,41 @@ lint-bp:
 	$(BP_SLANG_LINT) 2>&1 | tee build/lint/bp.slang.log
 
 # Engine test binaries and lists
+# The unit, top-level and sweep lists run on the coverage builds and share
+# their runs with make coverage (TEST_SHARED in the Makefile). The rate entries
+# of the top-level list run on its own build, because the coverage counters
+# slow the long measurements down. The random jobs and the rate measurements
+# take several times as long on the simulator as on Verilator, so the
+# simulator runs every other entry of the top-level list.
 BP_MODEL_SELFTEST := build/bp_model/lhj_bp_model_selftest
 BP_MODEL_DUMP := build/bp_model/lhj_bp_model_dump
-BP_TEST_BINARIES = $(BP_MODEL_SELFTEST) $(BP_MODEL_DUMP) $(foreach unit,$(BP_UNIT_BENCHES),$(call BP_UNIT_BINARY,$(unit))) \
-  $(BP_SIM_BINARY) $(BP_TB_BUILD_DIR)/lhj_bp_tb $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb
-
-# The random jobs and the rate measurements take several times as long on the
-# simulator as on Verilator, so they run on Verilator only, and the simulator
-# runs every other entry of the top-level list.
 BP_SIM_FILTER := ^(?!random$$)
-BP_TEST_BUILD_JOBS := 4
+BP_TEST_SHARED = $(COVERAGE_BP_BENCHES)
+BP_TEST_RUNS = bp_sim $(addsuffix _rate,$(BP_TEST_SHARED))
+BP_TEST_CHECKS := bp_model bp_crosscheck
+TEST_BINARY_bp_top_rate := $(BP_TB_BUILD_DIR)/lhj_bp_tb
+TEST_BINARY_bp_sim := $(BP_SIM_BINARY)
+TEST_LIST_bp_sim := dv/tests/bp_tests.txt
+TEST_OPTIONS_bp_sim := --skip-rate --filter '$(BP_SIM_FILTER)'
 
-# Run the engine's model checks, unit lists and top-level lists, one log each
-# Every log ends with the runner's summary line, which the test target adds up.
+BP_TEST_BINARIES = $(BP_MODEL_SELFTEST) $(BP_MODEL_DUMP) $(BP_SIM_BINARY) $(TEST_BINARY_bp_top_rate) \
+  $(foreach bench,$(BP_TEST_SHARED),$(COVERAGE_BINARY_$(bench)))
+BP_TEST_TARGETS = $(COVERAGE_DIR)/runs/bp_top.pass test-run-bp_top_rate test-run-bp_sim \
+  $(foreach bench,$(filter-out bp_top,$(BP_TEST_SHARED)),$(COVERAGE_DIR)/runs/$(bench).pass) \
+  $(addprefix test-run-,$(filter-out bp_top_rate bp_sim,$(BP_TEST_RUNS))) $(addprefix test-check-,$(BP_TEST_CHECKS))
+BP_TEST_LOGS = $(foreach name,$(BP_TEST_RUNS) $(BP_TEST_CHECKS),build/test/$(name).log) \
+  $(foreach bench,$(BP_TEST_SHARED),$(COVERAGE_DIR)/runs/$(bench).log)
+
+# Run the engine's model checks and lists alone
 test-bp:
-	@$(MAKE) -j $(BP_TEST_BUILD_JOBS) JOBS=2 $(BP_TEST_BINARIES) || { echo "0 passed, 1 failed"; exit 1; }
-	@mkdir -p build/test
-	@status=0; \
-	echo "test: engine reference model self-test"; \
-	$(BP_MODEL_SELFTEST) 2>&1 | tee build/test/bp_model.log || status=1; \
-	echo "test: engine reference model against NumPy"; \
-	$(PYTHON) dv/scripts/bp_crosscheck.py --model-dump $(BP_MODEL_DUMP) --build-dir build/bp_model 2>&1 \
-	  | tee build/test/bp_crosscheck.log || status=1; \
-	for unit in $(BP_UNIT_BENCHES); do \
-	  echo "test: engine $$unit unit list"; \
-	  $(PYTHON) $(TEST_RUNNER) --binary build/bp_$${unit}_tb/lhj_bp_$${unit}_tb --list dv/tests/bp_$${unit}_tests.txt \
-	    --log-dir build/test/bp_$$unit --jobs $(JOBS) 2>&1 | tee build/test/bp_$$unit.log || status=1; \
-	done; \
-	echo "test: engine top-level list on $(BP_TB_BUILD_DIR)/lhj_bp_tb"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_tests.txt \
-	  --log-dir build/test/bp_top --jobs $(JOBS) 2>&1 | tee build/test/bp_top.log || status=1; \
-	echo "test: engine sweep list on $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_TB_SWEEP_BUILD_DIR)/lhj_bp_tb --list dv/tests/bp_sweep_tests.txt \
-	  --log-dir build/test/bp_sweep --jobs $(JOBS) 2>&1 | tee build/test/bp_sweep.log || status=1; \
-	echo "test: engine top-level list without random jobs and rates on $(BP_SIM_BINARY)"; \
-	$(PYTHON) $(TEST_RUNNER) --binary $(BP_SIM_BINARY) --list dv/tests/bp_tests.txt --skip-rate \
-	  --filter '$(BP_SIM_FILTER)' --log-dir build/test/bp_sim --jobs $(JOBS) 2>&1 | tee build/test/bp_sim.log || status=1; \
-	exit $$status
+	@$(MAKE) test-lists TEST_LIST_BINARIES='$(BP_TEST_BINARIES)' TEST_LIST_TARGETS='$(BP_TEST_TARGETS)' \
+	  TEST_LIST_SHARED='$(BP_TEST_SHARED)' TEST_LIST_LOGS='$(BP_TEST_LOGS)'
 
-BP_TEST_LOGS := build/test/bp_model.log build/test/bp_crosscheck.log \
-  $(foreach unit,$(BP_UNIT_BENCHES),build/test/bp_$(unit).log) \
-  build/test/bp_top.log build/test/bp_sweep.log build/test/bp_sim.log
+test-check-bp_model:
+	@echo "test: engine reference model self-test"
+	@$(BP_MODEL_SELFTEST) 2>&1 | tee build/test/bp_model.log || true
+
+test-check-bp_crosscheck:
+	@echo "test: engine reference model against NumPy"
+	@$(PYTHON) dv/scripts/bp_crosscheck.py --model-dump $(BP_MODEL_DUMP) --build-dir build/bp_model 2>&1 \
+	  | tee build/test/bp_crosscheck.log || true
