@@ -26,8 +26,38 @@ ENGINE_TOP_LIST = "bp_tests.txt"
 # running has hung past its watchdog, and its time-out, like any other, is no kill.
 ENGINE_TEST_TIMEOUT = 30
 
-# Process groups of the engine's running test lists
+# Process groups of the running test lists
 RUNNERS = set()
+
+# The test that killed each row in the last full run, which is tried first
+FIRST_KILLS = Path("dv/mutants/first_kills.tsv")
+
+
+def read_first_kills(path):
+    first = {}
+    if not path.is_file():
+        return first
+    for line in path.read_text().splitlines():
+        words = line.split("\t")
+        if len(words) == 2 and not line.startswith("#") and words[0] != "id":
+            first[words[0]] = words[1]
+    return first
+
+
+def ordered_list(test_list, first, work):
+    """Copy a test list with the row's known killer first and the rest by rising time limit"""
+    entries = []
+    for raw in test_list.read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        timeout = next((float(word.split("=", 1)[1]) for word in words if word.startswith("timeout=")), 0.0)
+        entries.append((words[0] != first, timeout, raw.split("#", 1)[0].strip()))
+    entries.sort(key=lambda entry: (entry[0], entry[1]))
+    ordered = work / "lists" / test_list.name
+    ordered.parent.mkdir(parents=True, exist_ok=True)
+    ordered.write_text("".join(entry[2] + "\n" for entry in entries))
+    return ordered
 
 
 def read_table(path):
@@ -91,9 +121,10 @@ def run_mutant(row, options):
         targets = [(options.paged_binary_target if name.startswith("paged_") else options.binary_target,
                     Path(options.test_list).parent / name) for name in lists]
     else:
+        # The fill unit testbench builds in a fraction of the top level's time, so fill rows try it first
         targets = [(options.binary_target, Path(options.test_list))]
         if row["unit"] == "fill":
-            targets.append((options.fill_binary_target, Path(options.fill_test_list)))
+            targets.insert(0, (options.fill_binary_target, Path(options.fill_test_list)))
         if row["unit"] in PAGED_UNITS:
             targets.append((options.paged_binary_target, Path(options.paged_test_list)))
 
@@ -106,22 +137,30 @@ def run_mutant(row, options):
         if build.returncode != 0:
             (work / "build.log").write_text(build.stdout + build.stderr)
             return row["id"], "does not build", ""
-        found, passed = run_list(work / binary_target, ROOT / test_list, work / "logs", options.test_jobs)
-        if own_list and passed:
-            return row["id"], "survived", "passed: " + ", ".join(passed)
-        killers.extend(found)
-        if killers:
+        if own_list:
+            found, passed = run_list(work / binary_target, ROOT / test_list, work / "logs", options.test_jobs)
+            if passed:
+                return row["id"], "survived", "passed: " + ", ".join(passed)
+            killers.extend(found)
+            continue
+
+        # Any one kill decides the row, so stop at the first
+        listed = ordered_list(ROOT / test_list, options.first_kills.get(row["id"]), work)
+        killer, _ = run_until_kill(work / binary_target, listed, work / "logs" / test_list.stem,
+                                   ["--in-order"], jobs=options.test_jobs)
+        if killer:
+            killers.append(killer)
             break
     if killers:
         return row["id"], "killed", ", ".join(killers) if own_list else killers[0]
     return row["id"], "survived", ""
 
 
-def run_until_kill(binary, test_list, log_dir, extra):
+def run_until_kill(binary, test_list, log_dir, extra, jobs=1):
     # Stop the runner and its test at the first kill, because a later test
     # cannot change the outcome and may hang until its time-out
     command = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--binary", str(binary),
-               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", "1", *extra]
+               "--list", str(test_list), "--log-dir", str(log_dir), "--jobs", str(jobs), *extra]
     timeouts = 0
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True,
                           start_new_session=True) as runner:
@@ -154,7 +193,7 @@ def engine_binary(list_name):
     return f"build/{bench}_tb/lhj_{bench}_tb"
 
 
-def run_engine_mutant(row):
+def run_engine_mutant(row, first_kills):
     work = ROOT / "build/mutants" / row["id"]
     if not prepare(row, work):
         return row["id"], "line gone", ""
@@ -179,8 +218,9 @@ def run_engine_mutant(row):
             extra = ["--skip-rate"]
         else:
             extra = ["--timeout", str(ENGINE_TEST_TIMEOUT)]
-        killer, list_timeouts = run_until_kill(work / binary_target, ROOT / ENGINE_LISTS / name,
-                                               work / "logs" / Path(name).stem, extra)
+        listed = ordered_list(ROOT / ENGINE_LISTS / name, first_kills.get(row["id"]), work)
+        killer, list_timeouts = run_until_kill(work / binary_target, listed, work / "logs" / Path(name).stem,
+                                               extra + ["--in-order"])
         timeouts += list_timeouts
         if killer:
             return row["id"], "killed", killer
@@ -205,7 +245,10 @@ def main():
                         help="comma-separated engine units whose rows run, or 'all'")
     parser.add_argument("--engine-jobs", type=int, default=os.cpu_count() or 1,
                         help="engine mutants run at once, each on one core")
+    parser.add_argument("--write-first-kills", action="store_true",
+                        help=f"write the killer of each killed row into {FIRST_KILLS}")
     options = parser.parse_args()
+    options.first_kills = read_first_kills(ROOT / FIRST_KILLS)
 
     rows = read_table(ROOT / options.table)
     units = set(filter(None, options.units.split(",")))
@@ -238,6 +281,8 @@ def main():
         print(f"{mutant}: {outcome}{note}", flush=True)
 
     # Run the partitioner's rows, then the engine's
+    signal.signal(signal.SIGTERM, stop_runners)
+    signal.signal(signal.SIGINT, stop_runners)
     if partitioner_rows:
         print(f"mutants: running {len(partitioner_rows)} mutants, {options.jobs} at a time", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
@@ -245,11 +290,9 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 record(future)
     if engine_rows:
-        signal.signal(signal.SIGTERM, stop_runners)
-        signal.signal(signal.SIGINT, stop_runners)
         print(f"mutants: running {len(engine_rows)} engine mutants, {options.engine_jobs} at a time", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.engine_jobs)) as pool:
-            futures = [pool.submit(run_engine_mutant, row) for row in engine_rows]
+            futures = [pool.submit(run_engine_mutant, row, options.first_kills) for row in engine_rows]
             for future in concurrent.futures.as_completed(futures):
                 record(future)
 
@@ -261,6 +304,21 @@ def main():
         for row in rows:
             handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\t{killers[row['id']]}\n")
     print(f"mutants: outcomes written to {report.relative_to(ROOT)}")
+
+    # Keep the known killers of rows that did not run, and replace those that did
+    if options.write_first_kills:
+        first = dict(options.first_kills)
+        for mutant, outcome in results.items():
+            if outcome == "killed" and "," not in killers[mutant]:
+                first[mutant] = killers[mutant]
+        order = {row["id"]: index for index, row in enumerate(read_table(ROOT / options.table))}
+        with open(ROOT / FIRST_KILLS, "w") as handle:
+            handle.write("# Written by dv/mutants/run.py --write-first-kills: the test that killed each row in\n"
+                         "# the last run, which run.py tries first. A stale entry only costs time.\n")
+            handle.write("id\ttest\n")
+            for mutant in sorted(first, key=lambda name: order.get(name, len(order))):
+                handle.write(f"{mutant}\t{first[mutant]}\n")
+        print(f"mutants: first killers written to {FIRST_KILLS}")
 
     survivors = [m for m, outcome in results.items() if outcome == "survived" and m not in waived]
     unusable = [m for m, outcome in results.items() if outcome in ("line gone", "does not build", "list missing")]
