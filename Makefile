@@ -85,10 +85,10 @@ MODEL_DUMP := build/model/lhj_model_dump
 FILL_BINARY := build/fill_tb/lhj_fill_tb
 META_BINARY := build/meta_tb/lhj_meta_tb
 
-# Lists that run on Verilator share the coverage builds and their runs: the
-# entries without rate run once for both targets (coverage.mk), and the rate
-# entries run here. The partitioner's top-level and paged lists run on the
-# simulator, and its smoke test on the coverage build.
+# Lists that run on Verilator share the coverage builds with make coverage.
+# Their entries without rate run once for both targets, by the rules of
+# coverage.mk, and their rate entries run here. The partitioner's top-level and
+# paged lists run on the simulator, and its smoke test on the coverage build.
 TEST_SHARED := fill meta
 TEST_RUNS := full paged smoke $(addsuffix _rate,$(TEST_SHARED))
 TEST_CHECKS := model crosscheck
@@ -105,7 +105,7 @@ $(foreach bench,$(TEST_SHARED) $(COVERAGE_BP_BENCHES), \
   $(eval TEST_OPTIONS_$(bench)_rate := --only-rate))
 
 # Build, then run every check and list side by side under one job limit
-# Lists start in the order given, so the longest come first. A list whose
+# Lists start in the order given. A list whose
 # binary did not build fails each of its entries. The summary adds up the last
 # line of every log, counting a log without one as a failure.
 TEST_BUILD_JOBS ?= 4
@@ -117,13 +117,14 @@ TEST_TARGETS = $(addprefix test-run-,$(TEST_RUNS)) $(foreach bench,$(TEST_SHARED
 TEST_LOGS = $(foreach name,$(TEST_RUNS) $(TEST_CHECKS),build/test/$(name).log) \
   $(foreach bench,$(TEST_SHARED),$(COVERAGE_DIR)/runs/$(bench).log)
 
+# Start the lists with the longest entries first
 TEST_FIRST = $(COVERAGE_DIR)/runs/bp_top.pass test-run-bp_top_rate test-run-full test-run-paged test-run-bp_sim \
   $(COVERAGE_DIR)/runs/bp_sweep.pass
 
 test:
 	@$(MAKE) test-lists TEST_LIST_BINARIES='$(TEST_BINARIES) $(BP_TEST_BINARIES)' \
-	  TEST_LIST_TARGETS='$(TEST_FIRST) $(filter-out $(TEST_FIRST),$(BP_TEST_TARGETS) $(TEST_TARGETS))' TEST_LIST_SHARED='$(TEST_SHARED) $(BP_TEST_SHARED)' \
-	  TEST_LIST_LOGS='$(TEST_LOGS) $(BP_TEST_LOGS)'
+	  TEST_LIST_TARGETS='$(TEST_FIRST) $(filter-out $(TEST_FIRST),$(BP_TEST_TARGETS) $(TEST_TARGETS))' \
+	  TEST_LIST_SHARED='$(TEST_SHARED) $(BP_TEST_SHARED)' TEST_LIST_LOGS='$(TEST_LOGS) $(BP_TEST_LOGS)'
 
 .PHONY: test-lists
 test-lists:

@@ -9,10 +9,9 @@ BP_RTL_SOURCES := $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' $(BP_FILELIST) 2>/d
 -include $(wildcard dv/bp_*_tb/*.mk)
 -include dv/bp_tb/bp_tb.mk
 
-# Unit testbenches, each with its binary and list
+# Unit testbenches, each with its binary build/bp_<unit>_tb/lhj_bp_<unit>_tb and
+# its list dv/tests/bp_<unit>_tests.txt
 BP_UNIT_BENCHES := rd build probe emit wr ctrl
-BP_UNIT_BINARY = build/bp_$(1)_tb/lhj_bp_$(1)_tb
-BP_UNIT_LIST = dv/tests/bp_$(1)_tests.txt
 
 BP_VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(BP_TOP) lint/verilator.vlt -f $(BP_FILELIST)
 BP_SLANG_LINT := slang -q --top $(BP_TOP) -Wpedantic -Werror --error-limit 0 -f $(BP_FILELIST)
@@ -27,11 +26,12 @@ lint-bp:
 
 # Engine test binaries and lists
 # The unit, top-level and sweep lists run on the coverage builds and share
-# their runs with make coverage (TEST_SHARED in the Makefile). The rate entries
-# of the top-level list run on its own build, because the coverage counters
-# slow the long measurements down. The random jobs and the rate measurements
-# take several times as long on the simulator as on Verilator, so the
-# simulator runs every other entry of the top-level list.
+# their runs with make coverage, as the Makefile describes. The rate entries of
+# the top-level list run on the plain build, because the coverage counters slow
+# the long measurements down, and those of the unit lists, which take seconds,
+# run on the coverage builds without writing data. The random jobs and the rate
+# measurements take several times as long on the simulator as on Verilator, so
+# the simulator runs every other entry of the top-level list.
 BP_MODEL_SELFTEST := build/bp_model/lhj_bp_model_selftest
 BP_MODEL_DUMP := build/bp_model/lhj_bp_model_dump
 BP_SIM_FILTER := ^(?!random$$)
