@@ -5,6 +5,7 @@ import argparse
 import os
 import queue
 import re
+import select
 import subprocess
 import sys
 import threading
@@ -32,7 +33,7 @@ class JobSlots:
         auth = match.group(1)
         try:
             if auth.startswith("fifo:"):
-                self.read_fd = self.write_fd = os.open(auth[len("fifo:"):], os.O_RDWR)
+                self.read_fd = self.write_fd = os.open(auth[len("fifo:"):], os.O_RDWR | os.O_NONBLOCK)
             else:
                 read_fd, write_fd = (int(number) for number in auth.split(","))
                 os.fstat(read_fd)
@@ -45,14 +46,21 @@ class JobSlots:
     def shared(self):
         return self.read_fd is not None
 
-    def take(self):
+    def take(self, wanted):
+        """Wait for a token while wanted() holds, and return it, or None once it no longer holds"""
         if not self.shared:
             return None
-        while True:
-            try:
-                return os.read(self.read_fd, 1)
-            except InterruptedError:
+        while wanted():
+            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            if not ready:
                 continue
+            try:
+                token = os.read(self.read_fd, 1)
+            except (BlockingIOError, InterruptedError):
+                continue
+            if token:
+                return token
+        return None
 
     def give(self, token):
         if token is not None:
@@ -102,8 +110,11 @@ def parse_list(path, default_timeout):
 
 def work(slots, own_slot, pending, done, binary, log_dir):
     """Run entries from the queue until it is empty, one slot for each test"""
+    # A worker without a slot of its own stops waiting for a token once the queue is empty
     while True:
-        token = None if own_slot else slots.take()
+        token = None if own_slot else slots.take(lambda: not pending.empty())
+        if not own_slot and token is None and slots.shared:
+            return
         try:
             entry = pending.get_nowait()
         except queue.Empty:
