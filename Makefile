@@ -126,27 +126,29 @@ test:
 	  TEST_LIST_TARGETS='$(TEST_FIRST) $(filter-out $(TEST_FIRST),$(BP_TEST_TARGETS) $(TEST_TARGETS))' \
 	  TEST_LIST_SHARED='$(TEST_SHARED) $(BP_TEST_SHARED)' TEST_LIST_LOGS='$(TEST_LOGS) $(BP_TEST_LOGS)'
 
+# Each step stands on a line of its own, so that make -n only prints the
+# steps that do not call make
 .PHONY: test-lists
 test-lists:
-	@status=0; \
-	echo "test: building $(words $(TEST_LIST_BINARIES)) binaries"; \
-	$(MAKE) -k -j $(TEST_BUILD_JOBS) JOBS=$(TEST_BUILD_THREADS) $(TEST_LIST_BINARIES) || status=1; \
-	rm -rf build/test $(foreach bench,$(TEST_LIST_SHARED),$(COVERAGE_DIR)/runs/$(bench).pass \
-	  $(COVERAGE_DIR)/runs/$(bench).log); \
-	mkdir -p build/test $(COVERAGE_DIR)/runs; \
-	echo "test: running $(words $(TEST_LIST_TARGETS)) lists and checks, $(JOBS) jobs at a time"; \
-	$(MAKE) -k -j $(JOBS) $(TEST_LIST_TARGETS) || status=1; \
-	touch $(TEST_LIST_LOGS); \
-	echo "test: summary of $(words $(TEST_LIST_LOGS)) logs"; \
-	$(TEST_SUMMARY) $(TEST_LIST_LOGS) || status=1; \
-	exit $$status
+	@mkdir -p build
+	@rm -f build/test.failed
+	@echo "test: building $(words $(TEST_LIST_BINARIES)) binaries"
+	@$(MAKE) -k -j $(TEST_BUILD_JOBS) JOBS=$(TEST_BUILD_THREADS) $(TEST_LIST_BINARIES) || touch build/test.failed
+	@rm -rf build/test $(foreach bench,$(TEST_LIST_SHARED),$(COVERAGE_DIR)/runs/$(bench).pass \
+	  $(COVERAGE_DIR)/runs/$(bench).log)
+	@mkdir -p build/test $(COVERAGE_DIR)/runs
+	@echo "test: running $(words $(TEST_LIST_TARGETS)) lists and checks, $(JOBS) jobs at a time"
+	@$(MAKE) -k -j $(JOBS) $(TEST_LIST_TARGETS) || touch build/test.failed
+	@touch $(TEST_LIST_LOGS)
+	@echo "test: summary of $(words $(TEST_LIST_LOGS)) logs"
+	@$(TEST_SUMMARY) $(TEST_LIST_LOGS) && [ ! -e build/test.failed ]
 
 # One list on one binary, with the options of its name
 # A run never stops make, so that every list runs and reports.
 test-run-%:
 	@mkdir -p build/test
 	@echo "test: $(TEST_LIST_$*) $(TEST_OPTIONS_$*) on $(TEST_BINARY_$*)"
-	+@$(PYTHON) $(TEST_RUNNER) --name $* --binary $(TEST_BINARY_$*) --list $(TEST_LIST_$*) $(TEST_OPTIONS_$*) \
+	@$(PYTHON) $(TEST_RUNNER) --name $* --binary $(TEST_BINARY_$*) --list $(TEST_LIST_$*) $(TEST_OPTIONS_$*) \
 	  --log-dir build/test/$* --jobs $(JOBS) 2>&1 | tee build/test/$*.log || true
 
 # Model checks

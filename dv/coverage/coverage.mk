@@ -27,7 +27,8 @@ COVERAGE_BENCHES := top paged fill meta
 # Engine benches
 # A unit bench of BP_UNIT_BENCHES (rd gives bp_rd) joins with its build folder
 # variable BP_RD_TB_BUILD_DIR, its binary lhj_bp_rd_tb and its list
-# dv/tests/bp_rd_tests.txt. The top-level bench runs both of its lists.
+# dv/tests/bp_rd_tests.txt. The top-level bench has two builds, bp_top and
+# bp_sweep, each with its own list.
 COVERAGE_BP_BENCHES := $(addprefix bp_,$(BP_UNIT_BENCHES)) bp_top bp_sweep
 $(foreach unit,$(BP_UNIT_BENCHES), \
   $(eval COVERAGE_BINARY_bp_$(unit) := $(COVERAGE_DIR)/bp_$(unit)/lhj_bp_$(unit)_tb) \
@@ -84,14 +85,14 @@ endif
 # A test writes its coverage file only when it passes. The stamp is written
 # only when the whole list passes, and is newer than the binary and the list,
 # so a later make coverage reuses a run that make test made and reruns a list
-# that failed. The runner takes extra job slots from make, so lists started
-# side by side keep to one job limit.
+# that failed. The runner takes extra job slots from make's jobserver, so lists
+# started side by side keep to one job limit.
 define COVERAGE_RUN_RULE
 $(COVERAGE_DIR)/runs/$(1).pass: $(COVERAGE_BINARY_$(1)) $(COVERAGE_LIST_$(1)) $(COVERAGE_RUNNER)
 	@rm -rf $(COVERAGE_DIR)/data/$(1) $(COVERAGE_DIR)/logs/$(1)
 	@mkdir -p $(COVERAGE_DIR)/data/$(1) $(COVERAGE_DIR)/runs
 	@echo "coverage: $(COVERAGE_LIST_$(1)) on $(COVERAGE_BINARY_$(1))"
-	+@LHJ_COVERAGE_DIR=$(COVERAGE_DIR)/data/$(1) $(PYTHON) $(COVERAGE_RUNNER) --name $(1) \
+	@LHJ_COVERAGE_DIR=$(COVERAGE_DIR)/data/$(1) $(PYTHON) $(COVERAGE_RUNNER) --name $(1) \
 	  --binary $(COVERAGE_BINARY_$(1)) --list $(COVERAGE_LIST_$(1)) --skip-rate \
 	  --log-dir $(COVERAGE_DIR)/logs/$(1) --jobs $(JOBS) 2>&1 | tee $(COVERAGE_DIR)/runs/$(1).log
 	@touch $$@
