@@ -22,6 +22,7 @@ set lefs [setting SYNTH_LEFS]
 set dont_use [setting SYNTH_DONT_USE]
 set defines [setting SYNTH_DEFINES]
 set parameters [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
+set blackboxes [expr {[info exists env(SYNTH_BLACKBOXES)] ? $env(SYNTH_BLACKBOXES) : ""}]
 set threads [setting SYNTH_THREADS]
 set flop_array_bits [setting SYNTH_FLOP_ARRAY_BITS]
 set margin_ps [setting SYNTH_MARGIN_PS]
@@ -57,6 +58,11 @@ set rtl_options [list -top $top]
 foreach folder $includes { lappend rtl_options -include $folder }
 foreach name $defines { lappend rtl_options -define $name }
 foreach value $parameters { lappend rtl_options -parameter $value }
+
+# Modules kept as black boxes, named by their parameters, for a proof that
+# compares only the logic around them
+foreach name $blackboxes { lappend rtl_options -blackbox $name }
+if {[llength $blackboxes] > 0} { lappend rtl_options -boxes_by_parameters }
 puts "synth: reading [llength $sources] sources of $top ($parameters)"
 read_rtl {*}$rtl_options {*}$sources
 

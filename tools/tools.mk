@@ -42,7 +42,12 @@ SYNTH_ENV = SYNTH_TOP='$(TOP)' SYNTH_FILELIST='$(FILELIST)' SYNTH_DIR='$(SYNTH_D
   SYNTH_SDC='$(SYNTH_SDC)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
   SYNTH_MACROS='$(SYNTH_MACROS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_DEFINES='$(SYNTH_DEFINES)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_THREADS='$(JOBS)' \
-  SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)' SYNTH_MARGIN_PS='$(SYNTH_MARGIN_PS)'
+  SYNTH_FLOP_ARRAY_BITS='$(SYNTH_FLOP_ARRAY_BITS)' SYNTH_MARGIN_PS='$(SYNTH_MARGIN_PS)' \
+  SYNTH_BLACKBOXES='$(SYNTH_BLACKBOXES)'
+
+# A run with black boxes of RTL modules serves only an equivalence proof, so
+# the guessed times at their pins (GUESS-236) are allowed there.
+SYNTH_BOX_ALLOW = $(if $(strip $(SYNTH_BLACKBOXES)),--allow GUESS-236)
 
 # One netlist target for each build and one for the engine
 # The engine's top, file list, macros and constraints are set on its target in
@@ -56,7 +61,7 @@ $(foreach build,$(SYNTH_BUILDS),$(eval synth-netlist-$(build): SYNTH_BUILD := $(
 $(SYNTH_NETLISTS):
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/run.json $(SYNTH_DIR)/summary.txt $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/$(TOP).v
-	$(SYNTH_ENV) $(SYNTH_TOOL) --no-guess --run-record $(SYNTH_DIR)/run.json tools/synth.tcl 2>&1 \
+	$(SYNTH_ENV) $(SYNTH_TOOL) --no-guess $(SYNTH_BOX_ALLOW) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl 2>&1 \
 	  | tee $(SYNTH_DIR)/synth.log
 	@if grep -q '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log; then \
 	  echo "synth: constraints were not applied, see $(SYNTH_DIR)/synth.log" >&2; exit 1; fi
