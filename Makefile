@@ -28,6 +28,7 @@ include dv/model/model.mk
 include tools/tools.mk
 include tools/pnr.mk
 include tools/unit_eq.mk
+include tools/refactor_eq.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/bp.mk
