@@ -447,8 +447,9 @@ lookup with its second, so no token can leave before the whole tuple is stored.
 The state of a context is kept in flip-flop vectors: free, waiting for a hop
 (with the node and its bank), hop in flight, side token pending (DEFER or
 RETIRE, and its ``last``), a token sent, and a held match (with its entry and
-whether it is the last). Each event of a cycle touches a context in a different
-state, so no two meet on one context.
+whether it is the last). ``lhj_bp_probe_context`` holds these vectors and
+applies the events of each cycle to them. Each event of a cycle touches a
+context in a different state, so no two meet on one context.
 
 Context store
 ~~~~~~~~~~~~~

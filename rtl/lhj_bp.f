@@ -28,6 +28,7 @@ rtl/units/lhj_bp_probe_match.sv
 rtl/units/lhj_bp_probe_hold.sv
 rtl/units/lhj_bp_probe_head.sv
 rtl/units/lhj_bp_probe_hop.sv
+rtl/units/lhj_bp_probe_context.sv
 rtl/units/lhj_bp_probe.sv
 rtl/units/lhj_bp_emit_pack.sv
 rtl/units/lhj_bp_emit.sv

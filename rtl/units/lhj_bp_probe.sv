@@ -94,8 +94,6 @@ module lhj_bp_probe
   logic [BUCKET_W-1:0] wide_bucket_q;
 
   // Free contexts and allocation candidates
-  logic [CONTEXTS-1:0] free_q;
-  logic [CONTEXTS-1:0] free_d;
   logic [GROUPS-1:0] candidate_valid_q;
   logic [GROUPS-1:0] candidate_valid_d;
   logic [GROUPS-1:0][CONTEXT_W-1:0] candidate_q;
@@ -119,24 +117,14 @@ module lhj_bp_probe
   head_entry_t [SLOTS_PER_CYCLE-1:0] entry;
 
   // Context state
-  logic [CONTEXTS-1:0][NODE_W-1:0] context_node_q;
-  logic [CONTEXTS-1:0][NODE_W-1:0] context_node_d;
-  logic [CONTEXTS-1:0][NODE_BANK_W-1:0] context_bank_q;
-  logic [CONTEXTS-1:0][NODE_BANK_W-1:0] context_bank_d;
-  logic [CONTEXTS-1:0] hop_wait_q;
-  logic [CONTEXTS-1:0] hop_wait_d;
-  logic [CONTEXTS-1:0] hop_busy_q;
-  logic [CONTEXTS-1:0] hop_busy_d;
-  logic [CONTEXTS-1:0] signal_q;
-  logic [CONTEXTS-1:0] signal_d;
-  logic [CONTEXTS-1:0] signal_defer_q;
-  logic [CONTEXTS-1:0] signal_defer_d;
-  logic [CONTEXTS-1:0] signal_last_q;
-  logic [CONTEXTS-1:0] signal_last_d;
-  logic [CONTEXTS-1:0] sent_q;
-  logic [CONTEXTS-1:0] sent_d;
-  logic [CONTEXTS-1:0] self_free;
-  logic [CONTEXTS-1:0] emit_free;
+  logic [CONTEXTS-1:0][NODE_W-1:0] context_node;
+  logic [CONTEXTS-1:0][NODE_BANK_W-1:0] context_bank;
+  logic [CONTEXTS-1:0] free;
+  logic [CONTEXTS-1:0] hop_wait;
+  logic [CONTEXTS-1:0] hop_busy;
+  logic [CONTEXTS-1:0] signal_pending;
+  logic [CONTEXTS-1:0] signal_defer;
+  logic [CONTEXTS-1:0] signal_last;
   logic [CONTEXTS-1:0] hop_issue_mask;
 
   // Hops
@@ -154,12 +142,9 @@ module lhj_bp_probe
   logic [SLOTS_PER_CYCLE-1:0] result_held;
 
   // Held matches
-  logic [CONTEXTS-1:0] held_q;
-  logic [CONTEXTS-1:0] held_d;
-  logic [CONTEXTS-1:0] held_last_q;
-  logic [CONTEXTS-1:0] held_last_d;
-  logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry_q;
-  logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry_d;
+  logic [CONTEXTS-1:0] held_match;
+  logic [CONTEXTS-1:0] held_last;
+  logic [CONTEXTS-1:0][HOLD_W-1:0] held_entry;
   logic [SLOTS_PER_CYCLE-1:0] hold_request;
   logic [SLOTS_PER_CYCLE-1:0] hold_grant;
   logic [SLOTS_PER_CYCLE-1:0][HOLD_W-1:0] hold_grant_entry;
@@ -373,7 +358,7 @@ module lhj_bp_probe
       if (!candidate_valid_q[group] || candidate_used[group]) begin
         candidate_valid_d[group] = 1'b0;
         for (int index = GROUP_SIZE - 1; index >= 0; index--) begin
-          if (free_q[index*GROUPS+group]) begin
+          if (free[index*GROUPS+group]) begin
             candidate_valid_d[group] = 1'b1;
             candidate_d[group] = CONTEXT_W'(index * GROUPS + group);
           end
@@ -391,7 +376,7 @@ module lhj_bp_probe
     end
   end
 
-  assign all_free = &(free_q | candidate_mask);
+  assign all_free = &(free | candidate_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,14 +422,14 @@ module lhj_bp_probe
       .abort_i            (abort_i),
       .build_size_i       (build_size_q),
       .key_width_i        (key_width_q),
-      .wait_i             (hop_wait_q),
-      .bank_i             (context_bank_q),
-      .node_i             (context_node_q),
+      .wait_i             (hop_wait),
+      .bank_i             (context_bank),
+      .node_i             (context_node),
       .port_open_i        (port_open),
       .taken_o            (hop_taken),
       .issue_o            (hop_issue_mask),
-      .held_i             (held_q),
-      .held_entry_i       (held_entry_q),
+      .held_i             (held_match),
+      .held_entry_i       (held_entry),
       .node_read_valid_o  (node_read_valid_o),
       .node_read_row_o    (node_read_row_o),
       .node_rdata_i       (node_rdata_i),
@@ -521,9 +506,9 @@ module lhj_bp_probe
   always_comb begin
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       automatic logic [CONTEXTS-1:0] parity = {(CONTEXTS / 2) {(port == 0) ? 2'b01 : 2'b10}};
-      release_pick[port] = pick_context(held_q & held_last_q & parity, side_pointer_q[port]);
-      signal_pick[port] = pick_context(signal_q & parity, side_pointer_q[port]);
-      hold_port_entry[port] = held_entry_q[release_pick[port].index];
+      release_pick[port] = pick_context(held_match & held_last & parity, side_pointer_q[port]);
+      signal_pick[port] = pick_context(signal_pending & parity, side_pointer_q[port]);
+      hold_port_entry[port] = held_entry[release_pick[port].index];
     end
   end
 
@@ -556,8 +541,8 @@ module lhj_bp_probe
       end else begin
         token_in[port][SLOTS_PER_CYCLE] = '{
             context_id: signal_pick[port].index,
-            kind: signal_defer_q[signal_pick[port].index] ? TOKEN_DEFER : TOKEN_RETIRE,
-            last: signal_last_q[signal_pick[port].index],
+            kind: signal_defer[signal_pick[port].index] ? TOKEN_DEFER : TOKEN_RETIRE,
+            last: signal_last[signal_pick[port].index],
             build_tuple: '0
         };
       end
@@ -637,171 +622,63 @@ module lhj_bp_probe
     end
   end
 
-  // Update the contexts
-  // Every event below touches a context in a different state, so no two of
-  // them meet on one context in a cycle.
-  always_comb begin
-    free_d = free_q;
-    hop_wait_d = hop_wait_q;
-    hop_busy_d = hop_busy_q;
-    signal_d = signal_q;
-    signal_defer_d = signal_defer_q;
-    signal_last_d = signal_last_q;
-    sent_d = sent_q;
-    held_d = held_q;
-    held_last_d = held_last_q;
-    held_entry_d = held_entry_q;
-    context_node_d = context_node_q;
-    context_bank_d = context_bank_q;
-    self_free = '0;
-    emit_free = '0;
-
-    // Take candidates out of the free set and clear new contexts
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      if (candidate_valid_d[group] && (!candidate_valid_q[group] || candidate_used[group])) begin
-        free_d[candidate_d[group]] = 1'b0;
-      end
-      if (candidate_used[group]) sent_d[candidate_q[group]] = 1'b0;
-    end
-
-    // Return contexts from emit
-    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      if (context_free_valid_i[port]) emit_free[context_free_i[port]] = 1'b1;
-    end
-
-    // Act on head entries
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [CONTEXT_W-1:0] context_id = entry_context[slot];
-      automatic logic current = (entry[slot].number == table_number_q);
-      automatic logic flag = current && entry[slot].flag;
-      automatic logic has_node = current && entry[slot].has_node;
-      if (entry_valid[slot]) begin
-        context_node_d[context_id] = entry[slot].node;
-        context_bank_d[context_id] = node_bank(entry[slot].node, build_size_q);
-        if (flag) begin
-          signal_d[context_id] = 1'b1;
-          signal_defer_d[context_id] = 1'b1;
-          signal_last_d[context_id] = !has_node;
-        end else if (has_node) begin
-          hop_wait_d[context_id] = 1'b1;
-        end else begin
-          self_free[context_id] = 1'b1;
-        end
-      end
-    end
-
-    // Send side tokens, and walk on after a DEFER
-    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-      if (side_accepted[port] && release_pick[port].found) begin
-        held_d[release_pick[port].index] = 1'b0;
-      end else if (side_accepted[port]) begin
-        automatic logic [CONTEXT_W-1:0] context_id = signal_pick[port].index;
-        signal_d[context_id] = 1'b0;
-        sent_d[context_id]   = 1'b1;
-        if (signal_defer_q[context_id] && !signal_last_q[context_id]) begin
-          hop_wait_d[context_id] = 1'b1;
-        end
-      end
-    end
-
-    // Hand waiting contexts to their banks and mark hops in flight
-    hop_wait_d = hop_wait_d & ~hop_taken;
-    hop_busy_d = hop_busy_d | hop_issue_mask;
-
-    // Act on hop results
-    // A result whose token does not fit is read again later from the same
-    // node, so no token is lost and the order of a context's tokens holds.
-    for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-      automatic logic [CONTEXT_W-1:0] context_id = result_context_q[slot];
-      automatic logic held = result_held[slot];
-      automatic logic match = result_match_q[slot];
-      automatic logic chain_end = result_end_q[slot];
-      if (result_valid_q[slot]) begin
-        hop_busy_d[context_id] = 1'b0;
-        if (!slot_accepted[slot]) begin
-          hop_wait_d[context_id] = 1'b1;
-        end else begin
-          if (slot_push[slot]) sent_d[context_id] = 1'b1;
-          if (match && !held && hold_grant[slot]) begin
-            held_d[context_id] = 1'b1;
-            held_last_d[context_id] = 1'b0;
-            held_entry_d[context_id] = hold_grant_entry[slot];
-          end
-          if (held && !match && chain_end) held_d[context_id] = 1'b0;
-          if (held && match && chain_end) held_last_d[context_id] = 1'b1;
-          if (!chain_end) begin
-            context_node_d[context_id] = result_next_q[slot];
-            context_bank_d[context_id] = node_bank(result_next_q[slot], build_size_q);
-            hop_wait_d[context_id] = 1'b1;
-          end else if (!match && !held && sent_q[context_id]) begin
-            signal_d[context_id] = 1'b1;
-            signal_defer_d[context_id] = 1'b0;
-            signal_last_d[context_id] = 1'b1;
-          end else if (!match && !held) begin
-            self_free[context_id] = 1'b1;
-          end
-        end
-      end
-    end
-
-    free_d = free_d | self_free | emit_free;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= '1;
-      hop_wait_q <= '0;
-      hop_busy_q <= '0;
-      signal_q <= '0;
-      signal_defer_q <= '0;
-      signal_last_q <= '0;
-      sent_q <= '0;
-      held_q <= '0;
-      held_last_q <= '0;
-      held_entry_q <= '0;
-      context_node_q <= '0;
-      context_bank_q <= '0;
-    end else if (abort_i) begin
-      free_q <= '1;
-      hop_wait_q <= '0;
-      hop_busy_q <= '0;
-      signal_q <= '0;
-      sent_q <= '0;
-      held_q <= '0;
-    end else begin
-      free_q <= free_d;
-      hop_wait_q <= hop_wait_d;
-      hop_busy_q <= hop_busy_d;
-      signal_q <= signal_d;
-      signal_defer_q <= signal_defer_d;
-      signal_last_q <= signal_last_d;
-      sent_q <= sent_d;
-      held_q <= held_d;
-      held_last_q <= held_last_d;
-      held_entry_q <= held_entry_d;
-      context_node_q <= context_node_d;
-      context_bank_q <= context_bank_d;
-    end
-  end
+  lhj_bp_probe_context #(
+      .GROUPS(GROUPS),
+      .HOLD_W(HOLD_W)
+  ) u_context (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .abort_i               (abort_i),
+      .build_size_i          (build_size_q),
+      .table_number_i        (table_number_q),
+      .candidate_valid_i     (candidate_valid_q),
+      .candidate_i           (candidate_q),
+      .candidate_used_i      (candidate_used),
+      .candidate_next_valid_i(candidate_valid_d),
+      .candidate_next_i      (candidate_d),
+      .return_valid_i        (context_free_valid_i),
+      .return_context_i      (context_free_i),
+      .entry_valid_i         (entry_valid),
+      .entry_context_i       (entry_context),
+      .entry_i               (entry),
+      .side_accepted_i       (side_accepted),
+      .release_pick_i        (release_pick),
+      .signal_pick_i         (signal_pick),
+      .hop_taken_i           (hop_taken),
+      .hop_issue_i           (hop_issue_mask),
+      .result_valid_i        (result_valid_q),
+      .result_context_i      (result_context_q),
+      .result_held_i         (result_held),
+      .result_match_i        (result_match_q),
+      .result_end_i          (result_end_q),
+      .result_next_i         (result_next_q),
+      .slot_push_i           (slot_push),
+      .slot_accepted_i       (slot_accepted),
+      .hold_grant_i          (hold_grant),
+      .hold_grant_entry_i    (hold_grant_entry),
+      .free_o                (free),
+      .hop_wait_o            (hop_wait),
+      .hop_busy_o            (hop_busy),
+      .signal_o              (signal_pending),
+      .signal_defer_o        (signal_defer),
+      .signal_last_o         (signal_last),
+      .held_o                (held_match),
+      .held_last_o           (held_last),
+      .held_entry_o          (held_entry),
+      .node_o                (context_node),
+      .bank_o                (context_bank)
+  );
 
   // Report the end of the phase
   assign done_o = last_taken_q && !in_valid_q && all_free && !abort_i;
   assign idle_o = !in_valid_q && all_free;
 
   // Assertions
-  logic [CONTEXTS-1:0] owned;
-  assign owned = ~free_q & ~candidate_mask;
-
   `LHJ_ASSERT(AllocateCandidate_A, (allocate_mask & ~candidate_mask) == '0)
   `LHJ_ASSERT(AllocateClean_A,
-              (allocate_mask & (hop_wait_q | hop_busy_q | signal_q | held_q | free_q)) == '0)
+              (allocate_mask & (hop_wait | hop_busy | signal_pending | held_match | free)) == '0)
   `LHJ_ASSERT(HoldsEmptyWhenIdle_A, idle_o |-> hold_empty)
-  `LHJ_ASSERT(CandidateNotFree_A, (candidate_mask & free_q) == '0)
-  `LHJ_ASSERT(EmitFreesOwned_A, !abort_i |-> (emit_free & ~owned) == '0)
-  `LHJ_ASSERT(SelfFreesOwned_A, !abort_i |-> (self_free & ~owned) == '0)
-  `LHJ_ASSERT(OneFreePerContext_A, !abort_i |-> (self_free & emit_free) == '0)
-  `LHJ_ASSERT(OneHopPerContext_A, (hop_issue_mask & hop_busy_q) == '0)
-  `LHJ_ASSERT(HopOfOwnedContext_A, (hop_issue_mask & ~owned) == '0)
+  `LHJ_ASSERT(CandidateNotFree_A, (candidate_mask & free) == '0)
   `LHJ_ASSERT(BeatKnown_A, beat_valid_i |-> !$isunknown(beat_i.lane_valid))
   `LHJ_ASSERT(WideFirstHalfNotLast_A, in_consume && wide && !wide_second |-> !in_beat_q.last)
 
@@ -817,8 +694,8 @@ module lhj_bp_probe
 
   for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_held_check
     `LHJ_ASSERT(HeldLookupCurrent_A,
-                result_valid_q[slot] |-> result_held[slot] == held_q[result_context_q[slot]] &&
-                (!result_held[slot] || result_entry[slot] == held_entry_q[result_context_q[slot]]))
+                result_valid_q[slot] |-> result_held[slot] == held_match[result_context_q[slot]] &&
+                (!result_held[slot] || result_entry[slot] == held_entry[result_context_q[slot]]))
   end
 
   `LHJ_COVER(MatchReplayed_C,
