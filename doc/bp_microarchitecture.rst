@@ -531,10 +531,17 @@ result acts as follows:
 
 Each port can also send one side token a cycle. A held last match is released as
 a MATCH marked last ahead of a pending DEFER or RETIRE, and both are picked from
-a start that rotates past the last pick. The hold buffer grants its entries from
-a list of free entries made from the valid bits of the cycle before, so no count
-of free entries lies on the grant path, and a grant that meets a change in that
-cycle is refused, which only costs a held match.
+a start that rotates past the last pick.
+
+The hold buffer keeps up to four registered offers per port, each a free entry
+that no other offer holds. The requests of a port in a cycle are granted its
+valid offers in slot order. The offers are ranked from the registers, so the
+token and context decisions of a hop result start from registers after a rank
+and a select of four. A granted or empty offer is refilled in the next cycle by
+a spare entry, found from the registers alone among the entries that are
+neither held nor offered, so every free entry is offered while no more than
+four are free. An entry released in a cycle can be offered from the cycle after
+next.
 
 A result whose token finds no room in its port queue is not lost. The context
 goes back to its waiting set at the same node and reads it again, so the tokens
@@ -567,11 +574,18 @@ Capacity and counts
 The job start loads the number of records that fit, ``capacity >> log2(rs)``.
 In each cycle the two ports take turns at going first. Results are numbered in
 the order emit takes them, and once the capacity is used up they are counted
-and dropped. The zero and one tests of the capacity left are formed from the
-register ahead of the selection. The 64-bit result count adds in two 32-bit
-halves, with the carry into the upper half a cycle later, which is safe because
-the count is read only after the result stream has closed. The deferred count
-restarts at each probe start.
+and dropped.
+
+The numbers of results written, results taken and deferred tuples in a cycle
+come late from the selection, so they are registered and applied to their counts
+in the next cycle. The capacity register therefore still holds the results
+written in the cycle before. Its zero and one tests compare its low two bits
+with that registered number while its upper bits are zero, which gives the
+selection the exact capacity left. The 64-bit result count adds in two 32-bit
+halves, with the carry into the upper half a further cycle later. The counts
+are read only after their stream has closed, and an assertion checks that they
+have settled when the close line is taken. The deferred count restarts at each
+probe start.
 
 Packing
 ~~~~~~~
@@ -865,11 +879,11 @@ a cycle.
    * - key compare
      - row, link row and key are registered, the tuple select and the 64-bit compare take one stage, and the result is registered before the context update
    * - held match grant
-     - the free-entry list comes from the valid bits of the cycle before
+     - the offers are registered and ranked from the registers, so a grant is a rank and a select of four, and a taken offer is refilled from spares found from the registers
    * - record rotation
      - the second item's shift is set by the job, and the pack rotates from a registered chunk
-   * - result count
-     - two 32-bit halves with the carry a cycle later
+   * - capacity left and counts
+     - the counts of a cycle are registered before the 48-bit decrement and the adds, and the result count adds in two 32-bit halves with the carry a cycle later
    * - write burst forming
      - the join compare uses the low bits of the line number, and the AW register loads only when empty or leaving
    * - header check

@@ -241,8 +241,10 @@ later round, a context freed while one of its tokens is in flight, DEFER and
 MATCH of one context, backpressure from the write port back to the read
 channel, a 128-byte record, an empty close line, ``TABLE_NUMBERS = 2``, an abort
 during a sweep between rounds and a reset in the build and in the probe phase
-were worked through and found sound. Test names refer to the engine's top-level
-list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``).
+were worked through and found sound. The cases E11 and E12 are timing faults of
+the RTL that synthesis of the whole engine found. Test names refer to the
+engine's top-level list (``dv/tests/bp_tests.txt``) and its unit lists
+(``dv/tests/bp_*_tests.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -303,3 +305,13 @@ list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``
      - wrong specification
      - The interface now reads the next header only when the chain continues past the current page.
      - engine top ``sources``, ``chain_errors``
+   * - E11
+     - The engine synthesized whole at 2.5 ns, slow corner, with an earlier read manager and the same probe RTL. A hop result that asks for a hold entry waited for the grant, which added the rank of its request to the count of entries granted in the cycle before, selected one of eight listed entries and checked its valid bit, before the token queue's ready decided whether the result was taken and the context state loaded the next node. ``u_probe.context_node_q`` failed by 169.3 ps, and the engine's margin then depended on where the read manager's cells were placed.
+     - timing failure
+     - The hold buffer keeps up to four registered offers of free entries per port and grants them in slot order to the requests of the cycle, so a grant is a rank and a select of four from registers. A granted or empty offer is refilled in the next cycle from spare entries found from the registers alone, so no grant feeds a search. One offer per hop slot, without the rank, also met the clock but took J2 to 1.794 records per cycle, because a request then found no offer while another slot's offer went unused.
+     - ``make synth-bp``; engine probe ``long_chains``, ``duplicates``, ``rate_j2``; engine top ``rate_j2``
+   * - E12
+     - The same synthesis. The number of results written in a cycle comes late from the selection and chose among the three 48-bit values of the capacity left, and the result and deferred counts were added the same way, so ``u_emit.remaining_q`` failed by 139.7 ps and ``u_emit.deferred_count_q`` was the closest register group of the engine after that read manager changed.
+     - timing failure
+     - The counts of a cycle are registered before they are taken off the capacity left and added to the result and deferred counts. The zero and one tests of the capacity left compare its low two bits with the registered count, so the selection sees the exact value. An assertion checks that the counts have settled when a close line is taken.
+     - ``make synth-bp``; engine emit ``capacity_edges``, ``capacity_partial_line``, ``deferred_only``; engine top ``output_capacity``, ``capacity_edge``, ``rounds``

@@ -96,6 +96,8 @@ module lhj_bp_emit
   logic [TOKEN_PORTS-1:0] half_q;
   logic [TOKEN_PORTS-1:0] half_d;
   logic [ADDR_W-1:0] remaining_q;
+  logic [1:0] written_q;
+  logic remaining_high_zero;
   logic remaining_zero;
   logic remaining_one;
   logic [1:0] written;
@@ -113,7 +115,8 @@ module lhj_bp_emit
   logic [STREAMS-1:0] chunk_valid;
   logic [STREAMS-1:0][SLOT_W:0] chunk_lanes;
   logic [STREAMS-1:0][SLOTS-1:0][LANE_W-1:0] chunk_data;
-  logic [ADDR_W-1:0] remaining_next;
+  logic [1:0] taken_results_q;
+  logic [1:0] taken_deferred_q;
   logic [COUNT_HALF_W-1:0] result_low_q;
   logic [COUNT_HALF_W:0] result_low_next;
   logic result_carry_q;
@@ -275,8 +278,11 @@ module lhj_bp_emit
   end
 
   // Compare the capacity left ahead of the selection
-  assign remaining_zero = (remaining_q == '0);
-  assign remaining_one  = (remaining_q == ADDR_W'(1));
+  // The register still holds the results written in the cycle before, so the
+  // capacity left is remaining_q - written_q, which is never negative.
+  assign remaining_high_zero = (remaining_q[ADDR_W-1:2] == '0);
+  assign remaining_zero = remaining_high_zero && (remaining_q[1:0] == written_q);
+  assign remaining_one = remaining_high_zero && (remaining_q[1:0] == written_q + 2'd1);
 
   // Number and place the items of this cycle
   // The two ports take turns at going first. Results are numbered in the order
@@ -362,29 +368,21 @@ module lhj_bp_emit
   end
 
   // Count results and deferred tuples
-  // The sums are formed from the registers alone and only selected by the
-  // counts of this cycle, which arrive late from the selection. The result
-  // count adds its carry into the upper half a cycle later, because 64 bits
-  // do not add in one cycle. The count is read only after the close, long
-  // after it has settled.
-  always_comb begin
-    unique case (written)
-      2'd1: remaining_next = remaining_q - ADDR_W'(1);
-      2'd2: remaining_next = remaining_q - ADDR_W'(2);
-      default: remaining_next = remaining_q;
-    endcase
-    unique case (taken_results)
-      2'd1: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(1);
-      2'd2: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(2);
-      default: result_low_next = {1'b0, result_low_q};
-    endcase
-  end
+  // The counts of this cycle arrive late from the selection, so they are
+  // registered first and added a cycle later. The result count adds its
+  // carry into the upper half one more cycle later, because 64 bits do not
+  // add in one cycle. The counts are read only after the close, long after
+  // they have settled.
+  assign result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(taken_results_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q <= 1'b0;
       half_q <= '0;
       remaining_q <= '0;
+      written_q <= '0;
+      taken_results_q <= '0;
+      taken_deferred_q <= '0;
       result_low_q <= '0;
       result_carry_q <= 1'b0;
       result_high_q <= '0;
@@ -396,19 +394,25 @@ module lhj_bp_emit
         remaining_q <= job_i.out_capacity >> (record_log2_lanes(
             job_i.build_size, job_i.probe_size
         ) + 3'd3);
+        written_q <= '0;
+        taken_results_q <= '0;
         result_low_q <= '0;
         result_carry_q <= 1'b0;
         result_high_q <= '0;
       end else begin
-        remaining_q <= remaining_next;
+        remaining_q <= remaining_q - ADDR_W'(written_q);
+        written_q <= written;
+        taken_results_q <= taken_results;
         result_low_q <= result_low_next[COUNT_HALF_W-1:0];
         result_carry_q <= result_low_next[COUNT_HALF_W];
         result_high_q <= result_high_q + COUNT_HALF_W'(result_carry_q);
       end
       if (round_start_i) begin
+        taken_deferred_q <= '0;
         deferred_count_q <= '0;
       end else begin
-        deferred_count_q <= deferred_count_q + LEN_W'(taken_deferred);
+        taken_deferred_q <= taken_deferred;
+        deferred_count_q <= deferred_count_q + LEN_W'(taken_deferred_q);
       end
     end
   end
@@ -627,6 +631,10 @@ module lhj_bp_emit
   `LHJ_ASSERT(StrobeInsideDeferred_A, line_fire && !abort_i && !result_line |-> inside_deferred)
   `LHJ_ASSERT(CloseWhenIdleStream_A, close_i |-> !close_pending_q[close_stream_i])
   `LHJ_ASSERT(HalfOnOnePort_A, !(&half_q))
+  `LHJ_ASSERT(WrittenWithinCapacity_A, ADDR_W'(written_q) <= remaining_q)
+  `LHJ_ASSERT(
+      CountsSettledAtClose_A,
+      close_done_o |-> (taken_results_q == '0) && (taken_deferred_q == '0) && !result_carry_q)
   `LHJ_ASSERT_KNOWN(CloseKnown_A, 1'b1, close_i)
 
   // Cover points

@@ -9,7 +9,7 @@ module lhj_bp_probe_hold
     parameter int unsigned SLOTS_PER_CYCLE = 4,
     parameter int unsigned ENTRIES = 8,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
-    localparam int unsigned COUNT_W = $clog2(SLOTS_PER_CYCLE + 1)
+    localparam int unsigned RANK_W = $clog2(SLOTS_PER_CYCLE)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,35 +43,67 @@ module lhj_bp_probe_hold
 
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_q;
   logic [TOKEN_PORTS-1:0][ENTRIES-1:0] valid_d;
-  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] free_ok_q;
-  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] free_ok_d;
-  logic [TOKEN_PORTS-1:0][ENTRIES-1:0][ENTRY_W-1:0] free_entry_q;
-  logic [TOKEN_PORTS-1:0][ENTRIES-1:0][ENTRY_W-1:0] free_entry_d;
-  logic [TOKEN_PORTS-1:0][COUNT_W-1:0] granted_q;
-  logic [TOKEN_PORTS-1:0][COUNT_W-1:0] granted_d;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] offer_valid_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] offer_valid_d;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] offer_entry_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] offer_entry_d;
+  logic [TOKEN_PORTS-1:0][ENTRIES-1:0] offered;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] spare_valid;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] spare_entry;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][RANK_W-1:0] offer_rank;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] ranked_valid;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] ranked_entry;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] fill_valid;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] fill_entry;
+  logic [SLOTS_PER_CYCLE-1:0][RANK_W-1:0] request_rank;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ROW_W-1:0] slot_data;
   logic [TOKEN_PORTS-1:0][ROW_W-1:0] port_data;
 
-  // Grant the free entries of a port to its requests in slot order
-  // The list is made from the valid bits of the cycle before, so that no
-  // count of free entries lies on the path of a grant. The entries granted in
-  // that cycle lead the list and are skipped. An entry freed in that cycle
-  // can move an entry of the list, so every grant is checked against the
-  // valid bits too, and a refused one only costs a held match.
+  // Rank the valid offers of each port and find the entry that refills each
+  // offer, all from the registers
+  // An empty offer takes the next spare in the order of the empty ones, and a
+  // valid offer the spare after all of those at its own rank, because a
+  // cycle's grants take the valid offers of lowest rank.
   always_comb begin
-    grant_o = '0;
-    grant_entry_o = '0;
-    granted_d = '0;
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic int unsigned valid_count = 0;
+      automatic int unsigned empty_count = 0;
+      ranked_valid[port] = '0;
+      ranked_entry[port] = '0;
+      for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
+        offer_rank[port][offer] = RANK_W'(valid_count);
+        if (offer_valid_q[port][offer]) begin
+          ranked_valid[port][valid_count] = 1'b1;
+          ranked_entry[port][valid_count] = offer_entry_q[port][offer];
+          valid_count++;
+        end else begin
+          empty_count++;
+        end
+      end
+      for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
+        automatic int unsigned spare = 0;
+        if (offer_valid_q[port][offer]) spare = empty_count + 32'(offer_rank[port][offer]);
+        else spare = 32'(offer) - 32'(offer_rank[port][offer]);
+        fill_valid[port][offer] = (spare < SLOTS_PER_CYCLE) &&
+            spare_valid[port][spare%SLOTS_PER_CYCLE];
+        fill_entry[port][offer] = spare_entry[port][spare%SLOTS_PER_CYCLE];
+      end
+    end
+  end
+
+  // Grant the valid offers of a port to its requests in slot order
+  // The ranked offers come from registers, so a grant costs only the rank of
+  // its request among the earlier requests of its port and a select of four.
+  // The token queues and the context update wait on it in the same cycle.
+  always_comb begin
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
       automatic logic port = request_port_i[slot];
-      automatic int unsigned rank = 32'(granted_q[port]);
+      request_rank[slot] = '0;
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        if (request_i[earlier] && (request_port_i[earlier] == port)) rank++;
+        if (request_i[earlier] && (request_port_i[earlier] == port)) request_rank[slot]++;
       end
-      grant_entry_o[slot] = free_entry_q[port][rank%ENTRIES];
-      grant_o[slot] = request_i[slot] && (rank < ENTRIES) && free_ok_q[port][rank%ENTRIES] &&
-          !valid_q[port][grant_entry_o[slot]];
-      if (grant_o[slot]) granted_d[port] = granted_d[port] + 1'b1;
+      grant_entry_o[slot] = ranked_entry[port][request_rank[slot]];
+      grant_o[slot] = request_i[slot] && ranked_valid[port][request_rank[slot]];
     end
   end
 
@@ -87,46 +119,74 @@ module lhj_bp_probe_hold
     end
   end
 
-  // List the first free entries of each port for the next cycle
+  // Find a spare entry for each offer from the registers alone
+  // A spare entry is neither held nor offered, so the spares of a port are
+  // distinct from each other and from every offer. An entry released in this
+  // cycle becomes a spare in the next.
+  always_comb begin
+    offered = '0;
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+        if (offer_valid_q[port][slot]) offered[port][offer_entry_q[port][slot]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       automatic int unsigned seen = 0;
-      free_ok_d[port] = '0;
-      free_entry_d[port] = '0;
+      spare_valid[port] = '0;
+      spare_entry[port] = '0;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (!valid_q[port][entry]) begin
-          free_ok_d[port][seen] = 1'b1;
-          free_entry_d[port][seen] = ENTRY_W'(entry);
+        if (!valid_q[port][entry] && !offered[port][entry] && (seen < SLOTS_PER_CYCLE)) begin
+          spare_valid[port][seen] = 1'b1;
+          spare_entry[port][seen] = ENTRY_W'(entry);
           seen++;
         end
       end
     end
   end
 
+  // Keep each offer until it is granted, then refill it
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
+        automatic logic taken = 1'b0;
+        automatic logic keep;
+        for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+          if (grant_o[slot] && (request_port_i[slot] == 1'(port)) &&
+              (request_rank[slot] == offer_rank[port][offer])) begin
+            taken = 1'b1;
+          end
+        end
+        keep = offer_valid_q[port][offer] && !taken;
+        offer_valid_d[port][offer] = keep || fill_valid[port][offer];
+        offer_entry_d[port][offer] = keep ? offer_entry_q[port][offer] : fill_entry[port][offer];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      free_ok_q <= '1;
-      granted_q <= '0;
+      valid_q <= '0;
+      offer_valid_q <= '1;
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-        for (int unsigned rank = 0; rank < ENTRIES; rank++) begin
-          free_entry_q[port][rank] <= ENTRY_W'(rank);
+        for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+          offer_entry_q[port][slot] <= ENTRY_W'(slot);
         end
       end
     end else if (clear_i) begin
-      valid_q   <= '0;
-      free_ok_q <= '1;
-      granted_q <= '0;
+      valid_q <= '0;
+      offer_valid_q <= '1;
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
-        for (int unsigned rank = 0; rank < ENTRIES; rank++) begin
-          free_entry_q[port][rank] <= ENTRY_W'(rank);
+        for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
+          offer_entry_q[port][slot] <= ENTRY_W'(slot);
         end
       end
     end else begin
       valid_q <= valid_d;
-      free_ok_q <= free_ok_d;
-      free_entry_q <= free_entry_d;
-      granted_q <= granted_d;
+      offer_valid_q <= offer_valid_d;
+      offer_entry_q <= offer_entry_d;
     end
   end
 
@@ -176,6 +236,10 @@ module lhj_bp_probe_hold
     end
   end
   for (genvar port = 0; port < TOKEN_PORTS; port++) begin : gen_port_check
+    for (genvar slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin : gen_offer_check
+      `LHJ_ASSERT(OfferFree_A,
+                  offer_valid_q[port][slot] |-> !valid_q[port][offer_entry_q[port][slot]])
+    end
     `LHJ_ASSERT(PortReleaseHeld_A,
                 port_release_i[port] && !clear_i |-> valid_q[port][port_entry_i[port]])
   end
