@@ -535,9 +535,9 @@ a start that rotates past the last pick.
 
 The hold buffer keeps up to four registered offers per port, each a free entry
 that no other offer holds. The requests of a port in a cycle are granted its
-valid offers in slot order. The offers are ranked from the registers, so the
-token and context decisions of a hop result start from registers after a rank
-and a select of four. A granted or empty offer is refilled in the next cycle by
+valid offers in slot order. The offers are also kept in rank order in
+registers of their own, so the token and context decisions of a hop result
+start from registers after a rank and a select of four. A granted or empty offer is refilled in the next cycle by
 a spare entry, found from the registers alone among the entries that are
 neither held nor offered, so every free entry is offered while no more than
 four are free. An entry released in a cycle can be offered from the cycle after
@@ -879,7 +879,7 @@ a cycle.
    * - key compare
      - row, link row and key are registered, the tuple select and the 64-bit compare take one stage, and the result is registered before the context update
    * - held match grant
-     - the offers are registered and ranked from the registers, so a grant is a rank and a select of four, and a taken offer is refilled from spares found from the registers
+     - the offers are kept in rank order in registers, so a grant is a rank and a select of four, and a taken offer is refilled from spares found from the registers
    * - record rotation
      - the second item's shift is set by the job, and the pack rotates from a registered chunk
    * - capacity left and counts

@@ -51,8 +51,10 @@ module lhj_bp_probe_hold
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] spare_valid;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] spare_entry;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][RANK_W-1:0] offer_rank;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] ranked_valid;
-  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] ranked_entry;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] ranked_valid_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] ranked_valid_d;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] ranked_entry_q;
+  logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] ranked_entry_d;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0] fill_valid;
   logic [TOKEN_PORTS-1:0][SLOTS_PER_CYCLE-1:0][ENTRY_W-1:0] fill_entry;
   logic [SLOTS_PER_CYCLE-1:0][RANK_W-1:0] request_rank;
@@ -68,17 +70,10 @@ module lhj_bp_probe_hold
     for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
       automatic int unsigned valid_count = 0;
       automatic int unsigned empty_count = 0;
-      ranked_valid[port] = '0;
-      ranked_entry[port] = '0;
       for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
         offer_rank[port][offer] = RANK_W'(valid_count);
-        if (offer_valid_q[port][offer]) begin
-          ranked_valid[port][valid_count] = 1'b1;
-          ranked_entry[port][valid_count] = offer_entry_q[port][offer];
-          valid_count++;
-        end else begin
-          empty_count++;
-        end
+        if (offer_valid_q[port][offer]) valid_count++;
+        else empty_count++;
       end
       for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
         automatic int unsigned spare = 0;
@@ -92,8 +87,9 @@ module lhj_bp_probe_hold
   end
 
   // Grant the valid offers of a port to its requests in slot order
-  // The ranked offers come from registers, so a grant costs only the rank of
-  // its request among the earlier requests of its port and a select of four.
+  // The offers are also kept in rank order in registers of their own, so a
+  // grant costs only the rank of its request among the earlier requests of
+  // its port and a select of four.
   // The token queues and the context update wait on it in the same cycle.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
@@ -102,8 +98,8 @@ module lhj_bp_probe_hold
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
         if (request_i[earlier] && (request_port_i[earlier] == port)) request_rank[slot]++;
       end
-      grant_entry_o[slot] = ranked_entry[port][request_rank[slot]];
-      grant_o[slot] = request_i[slot] && ranked_valid[port][request_rank[slot]];
+      grant_entry_o[slot] = ranked_entry_q[port][request_rank[slot]];
+      grant_o[slot] = request_i[slot] && ranked_valid_q[port][request_rank[slot]];
     end
   end
 
@@ -166,27 +162,49 @@ module lhj_bp_probe_hold
     end
   end
 
+  // Rank the offers of the next cycle
+  always_comb begin
+    for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
+      automatic int unsigned valid_count = 0;
+      ranked_valid_d[port] = '0;
+      ranked_entry_d[port] = '0;
+      for (int unsigned offer = 0; offer < SLOTS_PER_CYCLE; offer++) begin
+        if (offer_valid_d[port][offer]) begin
+          ranked_valid_d[port][valid_count] = 1'b1;
+          ranked_entry_d[port][valid_count] = offer_entry_d[port][offer];
+          valid_count++;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       offer_valid_q <= '1;
+      ranked_valid_q <= '1;
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
         for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-          offer_entry_q[port][slot] <= ENTRY_W'(slot);
+          offer_entry_q[port][slot]  <= ENTRY_W'(slot);
+          ranked_entry_q[port][slot] <= ENTRY_W'(slot);
         end
       end
     end else if (clear_i) begin
       valid_q <= '0;
       offer_valid_q <= '1;
+      ranked_valid_q <= '1;
       for (int unsigned port = 0; port < TOKEN_PORTS; port++) begin
         for (int unsigned slot = 0; slot < SLOTS_PER_CYCLE; slot++) begin
-          offer_entry_q[port][slot] <= ENTRY_W'(slot);
+          offer_entry_q[port][slot]  <= ENTRY_W'(slot);
+          ranked_entry_q[port][slot] <= ENTRY_W'(slot);
         end
       end
     end else begin
       valid_q <= valid_d;
       offer_valid_q <= offer_valid_d;
       offer_entry_q <= offer_entry_d;
+      ranked_valid_q <= ranked_valid_d;
+      ranked_entry_q <= ranked_entry_d;
     end
   end
 
