@@ -25,13 +25,13 @@ FAULTS = [
      "if (b_fire) slot_free_q[m_axi_bid_i] <= 1'b1;",
      "if (b_fire) slot_free_q[m_axi_bid_i ^ 4'd1] <= 1'b1;",
      "build/bp_wr_tb/lhj_bp_wr_tb", "random_dense", "1", "WrSlotsHeld_A"),
-    ("probe_early_free", "rtl/units/lhj_bp_probe.sv",
+    ("probe_early_free", "rtl/units/lhj_bp_probe_context.sv",
      "end else if (!match && !held && sent_q[context_id]) begin",
      "end else if (1'b0) begin",
      "build/bp_probe_tb/lhj_bp_probe_tb", "long_chains", "1", "ProbeNoWriteOwned_A"),
     ("emit_lost_result", "rtl/units/lhj_bp_emit.sv",
-     "2'd2: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(2);",
-     "2'd2: result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(1);",
+     "assign result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(taken_results_q);",
+     "assign result_low_next = {1'b0, result_low_q} + (COUNT_HALF_W + 1)'(taken_results_q[0]);",
      "build/bp_emit_tb/lhj_bp_emit_tb", "random_jobs", "1", "EmitResultCount_A"),
 ]
 
