@@ -22,9 +22,9 @@ module lhj_rd_props
     input logic     pass_start,
     input logic     stopping,
     input logic     abort_q,
-    input logic [AR_LEFT_W-1:0] ar_left_q,
+    input logic [AR_LEFT_W-1:0] ar_left,
     input logic [AR_LEFT_W-1:0] items_left_q,
-    input logic                 setup_q,
+    input logic                 setup,
     input logic     idle_o,
 
     input logic [  RD_ID_W-1:0] m_axi_arid_o,
@@ -41,7 +41,7 @@ module lhj_rd_props
     input logic [RD_OUTSTANDING-1:0] slot_pending_q,
     input logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_len_q,
     input logic [RD_OUTSTANDING-1:0][BEAT_INDEX_W-1:0] slot_arrived_q,
-    input logic [    ROB_SLOT_W-1:0] ar_slot_q,
+    input logic [    ROB_SLOT_W-1:0] ar_slot,
     input logic                      r_last_q,
     input logic [      ROB_ROWS-1:0] row_valid_q,
     input logic                      r_valid_q,
@@ -232,8 +232,8 @@ module lhj_rd_props
 `ifdef LHJ_RD_OWNERSHIP
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      RdStartClean_M : assume (!pass_start || ar_left_q == '0);
-      RdSetupClean_M : assume (!setup_q || items_left_q == '0);
+      RdStartClean_M : assume (!pass_start || ar_left == '0);
+      RdSetupClean_M : assume (!setup || items_left_q == '0);
     end
   end
 
@@ -247,7 +247,7 @@ module lhj_rd_props
       RdRowFree_A : assert (!rob_write || !row_valid_q[write_row]);
       RdBurstWindow_A : assert (bursts_in_flight <= slots_taken &&
                                 slots_taken <= BURST_W'(RD_OUTSTANDING));
-      RdArSlotNext_A : assert (abort_q || ar_slot_q == ar_bursts_q[ROB_SLOT_W-1:0] + ROB_SLOT_W'(m_axi_arvalid_o));
+      RdArSlotNext_A : assert (abort_q || ar_slot == ar_bursts_q[ROB_SLOT_W-1:0] + ROB_SLOT_W'(m_axi_arvalid_o));
       RdDrainFollows_A : assert (drain_slot_q == read_bursts_q[ROB_SLOT_W-1:0] &&
                                  drain_index_q == read_index_q);
       RdSlotsBusy_A : assert (slot_busy_q == busy_expected);
@@ -276,8 +276,8 @@ module lhj_rd_props
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      RdStartClean_A : assert (!pass_start || ar_left_q == '0);
-      RdSetupClean_A : assert (!setup_q || items_left_q == '0);
+      RdStartClean_A : assert (!pass_start || ar_left == '0);
+      RdSetupClean_A : assert (!setup || items_left_q == '0);
       RdArContiguous_A : assert (!ar_handshake || (m_axi_araddr_o[ADDR_W-1:OFFSET_W] == ar_next_q &&
                                                    m_axi_araddr_o[OFFSET_W-1:0] == '0));
       RdArInsidePass_A : assert (!ar_handshake ||
@@ -300,15 +300,15 @@ module lhj_rd_props
   `LHJ_ASSERT(RdArIdFree_A, ar_handshake |-> !outstanding_q[m_axi_arid_o])
   `LHJ_ASSERT(RdArSlotEmpty_A, ar_handshake |-> issued_slot_rows == '0)
   `LHJ_ASSERT(RdArSlotOrder_A, m_axi_arvalid_o |-> m_axi_arid_o == ar_bursts_q[ROB_SLOT_W-1:0])
-  `LHJ_ASSERT(RdStartClean_A, pass_start |-> ar_left_q == '0)
-  `LHJ_ASSERT(RdSetupClean_A, setup_q |-> items_left_q == '0)
+  `LHJ_ASSERT(RdStartClean_A, pass_start |-> ar_left == '0)
+  `LHJ_ASSERT(RdSetupClean_A, setup |-> items_left_q == '0)
   `LHJ_ASSERT(RdArContiguous_A, ar_handshake |-> m_axi_araddr_o[ADDR_W-1:OFFSET_W] == ar_next_q &&
                                                   m_axi_araddr_o[OFFSET_W-1:0] == '0)
   `LHJ_ASSERT(RdArInsidePass_A, ar_handshake |-> ar_beats_q + COUNT_W'(m_axi_arlen_o) < expected_reads_q)
   `LHJ_ASSERT(RdRowOwner_A, r_valid_q |-> slot_busy_q[r_slot_q] && write_row == {r_slot_q, r_index_q})
   `LHJ_ASSERT(RdRowFree_A, rob_write |-> !row_valid_q[write_row])
   `LHJ_ASSERT(RdBurstWindow_A, bursts_in_flight <= slots_taken && slots_taken <= BURST_W'(RD_OUTSTANDING))
-  `LHJ_ASSERT(RdArSlotNext_A, !abort_q |-> ar_slot_q == ar_bursts_q[ROB_SLOT_W-1:0] + ROB_SLOT_W'(m_axi_arvalid_o))
+  `LHJ_ASSERT(RdArSlotNext_A, !abort_q |-> ar_slot == ar_bursts_q[ROB_SLOT_W-1:0] + ROB_SLOT_W'(m_axi_arvalid_o))
   `LHJ_ASSERT(RdDrainFollows_A, drain_slot_q == read_bursts_q[ROB_SLOT_W-1:0] && drain_index_q == read_index_q)
   `LHJ_ASSERT(RdSlotsBusy_A, slot_busy_q == busy_expected)
   `LHJ_ASSERT(RdSlotsPending_A, slot_pending_q == pending_expected)

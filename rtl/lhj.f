@@ -11,6 +11,7 @@ rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_ctrl_seq.sv
 rtl/units/lhj_ctrl.sv
 rtl/units/lhj_rd_rotate.sv
+rtl/units/lhj_rd_walk.sv
 rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
 rtl/units/lhj_hist_bank.sv

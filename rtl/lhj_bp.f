@@ -9,6 +9,7 @@ rtl/common/lhj_ram_1r1w.sv
 rtl/common/lhj_axil_port.sv
 rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_rd_rotate.sv
+rtl/units/lhj_rd_walk.sv
 rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
 rtl/units/lhj_bp_ctrl_regs.sv

@@ -8,7 +8,7 @@ BP_RD_TB_SOURCES := $(wildcard dv/bp_rd_tb/*.cpp) dv/tb/hbm_model.cpp dv/model/l
 BP_RD_TB_HEADERS := $(wildcard dv/bp_rd_tb/*.h) dv/tb/hbm_model.h dv/tb/ports.h dv/tb/tb_common.h \
 	$(wildcard dv/model/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h
 BP_RD_TB_RTL_SOURCES := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv rtl/common/lhj_fifo.sv rtl/common/lhj_ram_1r1w.sv \
-	rtl/units/lhj_rd_rotate.sv rtl/units/lhj_rd.sv rtl/units/lhj_bp_rd.sv
+	rtl/units/lhj_rd_rotate.sv rtl/units/lhj_rd_walk.sv rtl/units/lhj_rd.sv rtl/units/lhj_bp_rd.sv
 BP_RD_TB_INCLUDES := -I$(CURDIR)/dv/bp_rd_tb -I$(CURDIR)/dv/unit -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
 
 BP_RD_TB_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) +incdir+rtl/common --top-module lhj_bp_rd \

@@ -64,15 +64,12 @@ module lhj_rd
 );
 
   localparam int unsigned OFFSET_W = $clog2(STRB_W);
-  localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
   localparam int unsigned ROB_SLOT_W = $clog2(BODY_SLOTS);
 
   // Slot state is kept for every slot number, used or not, so that no slot
   // read can pass the end of its array.
   localparam int unsigned SLOT_ENTRIES = 1 << ROB_SLOT_W;
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
-  localparam int unsigned BLOCK_ADDR_W = BEAT_ADDR_W - BEAT_INDEX_W;
-  localparam int unsigned TAKE_W = BEAT_INDEX_W + 1;
   localparam int unsigned ROB_ROWS = SLOT_ENTRIES * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
   localparam int unsigned LANE_COUNT_W = LEN_W + 3;
@@ -88,11 +85,6 @@ module lhj_rd
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 2;
 
-  // A page chain keeps a few segments between the burst walk and the drain,
-  // while a pass has only one.
-  localparam int unsigned SEGMENT_DEPTH = SEGMENT_PORT ? 4 : 2;
-  localparam int unsigned SEGMENT_COUNT_W = $clog2(SEGMENT_DEPTH + 1);
-
   typedef struct packed {
     logic [LANES-1:0] lane_valid;
     logic [LANES-1:0] tuple_start;
@@ -104,14 +96,6 @@ module lhj_rd
     logic [OFFSET_W-1:0] offset;
     beat_meta_t          meta;
   } item_t;
-
-  typedef struct packed {
-    logic [COUNT_W-1:0]  items;
-    logic [COUNT_W-1:0]  reads;
-    logic [OFFSET_W-1:0] offset;
-    logic [LANES-1:0]    last_lanes;
-    logic                last;
-  } segment_t;
 
   // Step a slot number, wrapping after the last body slot
   function automatic logic [ROB_SLOT_W-1:0] next_slot(logic [ROB_SLOT_W-1:0] slot);
@@ -125,46 +109,27 @@ module lhj_rd
   logic running_q;
   logic [1:0] tuple_log2_q;
 
-  // Segment setup
-  logic segment_take;
-  logic [ADDR_W-1:0] take_addr;
-  logic [LEN_W-1:0] take_tuples;
-  logic take_last;
-  logic [1:0] take_log2;
-  logic setup_q;
-  logic [LANE_COUNT_W-1:0] lane_count_q;
-  logic [OFFSET_W-1:0] offset_q;
-  logic [BEAT_ADDR_W-1:0] segment_beat_q;
-  logic segment_last_q;
-  logic walker_load;
-  logic [COUNT_W-1:0] read_beats;
-  logic [BLOCK_ADDR_W-1:0] next_block;
-  segment_t setup_segment;
+  // Burst walk
+  // The bound properties read the remaining burst beats.
+  logic setup;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [COUNT_W-1:0] ar_left;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ROB_SLOT_W-1:0] ar_slot;
+  logic [BEAT_INDEX_W-1:0] ar_last_index;
+  logic ar_load;
 
   // Segments waiting for the drain
-  logic segment_room;
   logic segment_waiting;
-  segment_t drain_segment;
-  logic [SEGMENT_COUNT_W-1:0] segment_count;
+  logic [COUNT_W-1:0] segment_items;
+  logic [COUNT_W-1:0] segment_reads;
+  logic [OFFSET_W-1:0] segment_offset;
+  logic [LANES-1:0] segment_last_lanes;
+  logic segment_last;
   logic drain_load;
   logic [OFFSET_W-1:0] drain_offset_q;
   logic [LANES-1:0] last_lanes_q;
   logic drain_last_q;
-
-  // Address channel
-  logic [BEAT_ADDR_W-1:0] ar_beat_q;
-  logic [COUNT_W-1:0] ar_left_q;
-  logic [ROB_SLOT_W-1:0] ar_slot_q;
-  logic [TAKE_W-1:0] ar_room;
-  logic [TAKE_W-1:0] ar_take;
-  logic ar_fits;
-  logic ar_step;
-  logic ar_load;
-  logic side_load;
-  logic arvalid_q;
-  logic [RD_ID_W-1:0] arid_q;
-  logic [ADDR_W-1:0] araddr_q;
-  logic [AXI_LEN_W-1:0] arlen_q;
 
   // Slot state
   logic [SLOT_ENTRIES-1:0] slot_busy_q;
@@ -259,182 +224,49 @@ module lhj_rd
     end
   end
 
-  // Pick the segment source
-  // A pass is taken as one segment in its start cycle.
-  always_comb begin
-    if (SEGMENT_PORT) begin
-      segment_take = segment_valid_i && segment_ready_o && !stopping;
-      take_addr = segment_addr_i;
-      take_tuples = segment_tuples_i;
-      take_last = segment_last_i;
-      take_log2 = tuple_log2_q;
-    end else begin
-      segment_take = pass_start;
-      take_addr = cfg_i.in_addr;
-      take_tuples = cfg_i.length;
-      take_last = 1'b1;
-      take_log2 = tuple_log2_lanes(cfg_i.tuple_size);
-    end
-  end
-
-  assign segment_ready_o = SEGMENT_PORT && running_q && !setup_q;
-
-  // Capture the segment shape
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_q <= 1'b0;
-    end else if (segment_take) begin
-      setup_q <= 1'b1;
-    end else if (stopping || walker_load) begin
-      setup_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_count_q <= '0;
-      offset_q <= '0;
-      segment_beat_q <= '0;
-      segment_last_q <= 1'b0;
-    end else if (segment_take) begin
-      lane_count_q <= LANE_COUNT_W'(take_tuples) << take_log2;
-      offset_q <= take_addr[OFFSET_W-1:0];
-      segment_beat_q <= take_addr[ADDR_W-1:OFFSET_W];
-      segment_last_q <= take_last;
-    end
-  end
-
-  // Count the memory beats that hold input bytes
-  assign read_beats = COUNT_W'(({lane_count_q, 3'b000} + BYTES_W'(offset_q) + BYTES_W'(STRB_W - 1)) >>
-                               OFFSET_W);
-
-  // Describe the segment for the drain
-  always_comb begin
-    setup_segment.items  = COUNT_W'((lane_count_q + LANE_COUNT_W'(2 * LANES - 1)) >> $clog2(LANES));
-    setup_segment.reads  = read_beats;
-    setup_segment.offset = offset_q;
-    setup_segment.last   = segment_last_q;
-    unique case (lane_count_q[1:0])
-      2'd1: setup_segment.last_lanes = 4'b0001;
-      2'd2: setup_segment.last_lanes = 4'b0011;
-      2'd3: setup_segment.last_lanes = 4'b0111;
-      default: setup_segment.last_lanes = 4'b1111;
-    endcase
-  end
-
-  // The walk takes the next segment once every burst of the current one is
-  // presented, so the bursts of consecutive segments follow back to back.
-  assign walker_load = setup_q && (ar_left_q == '0) && segment_room && !stopping;
-
-  // Queue segments for the drain
-  lhj_fifo #(
-      .data_t(segment_t),
-      .DEPTH (SEGMENT_DEPTH)
-  ) u_segments (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (stopping || pass_start),
-      .in_valid_i (walker_load),
-      .in_ready_o (segment_room),
-      .in_data_i  (setup_segment),
-      .out_valid_o(segment_waiting),
-      .out_ready_i(drain_load),
-      .out_data_o (drain_segment),
-      .count_o    (segment_count)
+  // Walk the segments and present the bursts
+  lhj_rd_walk #(
+      .BODY_SLOTS  (BODY_SLOTS),
+      .SEGMENT_PORT(SEGMENT_PORT)
+  ) u_walk (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .pass_start_i      (pass_start),
+      .stopping_i        (stopping),
+      .running_i         (running_q),
+      .tuple_log2_i      (tuple_log2_q),
+      .segment_valid_i   (segment_valid_i),
+      .segment_ready_o   (segment_ready_o),
+      .segment_addr_i    (segment_addr_i),
+      .segment_tuples_i  (segment_tuples_i),
+      .segment_last_i    (segment_last_i),
+      .side_valid_i      (side_valid_i),
+      .side_ready_o      (side_ready_o),
+      .side_id_i         (side_id_i),
+      .side_addr_i       (side_addr_i),
+      .side_len_i        (side_len_i),
+      .slot_busy_i       (slot_busy_q),
+      .ar_load_o         (ar_load),
+      .ar_slot_o         (ar_slot),
+      .ar_last_index_o   (ar_last_index),
+      .ar_left_o         (ar_left),
+      .setup_o           (setup),
+      .drain_valid_o     (segment_waiting),
+      .drain_load_i      (drain_load),
+      .drain_items_o     (segment_items),
+      .drain_reads_o     (segment_reads),
+      .drain_offset_o    (segment_offset),
+      .drain_last_lanes_o(segment_last_lanes),
+      .drain_last_o      (segment_last),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i)
   );
-
-  // Size the next burst
-  assign ar_room = TAKE_W'(RD_BURST_BEATS) - TAKE_W'(ar_beat_q[BEAT_INDEX_W-1:0]);
-  assign ar_fits = (ar_left_q[COUNT_W-1:TAKE_W] == '0) && (ar_left_q[TAKE_W-1:0] <= ar_room);
-  assign ar_take = ar_fits ? ar_left_q[TAKE_W-1:0] : ar_room;
-
-  // An address is loaded only while none is presented, which keeps ARREADY and
-  // the error response off the address adders. A burst takes 16 cycles of data,
-  // so one address every other cycle loses no throughput.
-  assign ar_step = (ar_left_q != '0) && !slot_busy_q[ar_slot_q] && !arvalid_q && !side_valid_i;
-  assign ar_load = ar_step && !stopping;
-
-  // A side burst takes the address register ahead of the walk.
-  assign side_load = side_valid_i && !arvalid_q && !stopping;
-  assign side_ready_o = side_load;
-
-  // Step to the next burst block
-  // Synthesis turns an increment behind a load enable into a ripple chain, so
-  // the carries are formed here as a prefix of ANDs.
-  always_comb begin
-    logic [BLOCK_ADDR_W-1:0] block;
-    logic [BLOCK_ADDR_W-1:0] ones_below;
-    block = ar_beat_q[BEAT_ADDR_W-1:BEAT_INDEX_W];
-    ones_below = block;
-    for (int unsigned span = 1; span < BLOCK_ADDR_W; span = span * 2) begin
-      ones_below = ones_below & ((ones_below << span) | ~({BLOCK_ADDR_W{1'b1}} << span));
-    end
-    next_block = block ^ {ones_below[BLOCK_ADDR_W-2:0], 1'b1};
-  end
-
-  // Walk the bursts
-  // The walk goes on in the cycle of a stop, which is harmless because the
-  // remaining count is cleared and the next pass starts it again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_beat_q <= '0;
-    end else if (walker_load) begin
-      ar_beat_q <= segment_beat_q;
-    end else if (ar_step) begin
-      ar_beat_q <= {next_block, BEAT_INDEX_W'(0)};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_slot_q <= '0;
-    end else if (pass_start) begin
-      ar_slot_q <= '0;
-    end else if (ar_step) begin
-      ar_slot_q <= next_slot(ar_slot_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_left_q <= '0;
-    end else if (pass_start || stopping) begin
-      ar_left_q <= '0;
-    end else if (walker_load) begin
-      ar_left_q <= read_beats;
-    end else if (ar_step) begin
-      ar_left_q <= ar_left_q - COUNT_W'(ar_take);
-    end
-  end
-
-  // Present the address
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-      arid_q <= '0;
-      araddr_q <= '0;
-      arlen_q <= '0;
-    end else if (ar_load) begin
-      arvalid_q <= 1'b1;
-      arid_q <= RD_ID_W'(ar_slot_q);
-      araddr_q <= {ar_beat_q, OFFSET_W'(0)};
-      arlen_q <= AXI_LEN_W'(ar_take - 1'b1);
-    end else if (side_load) begin
-      arvalid_q <= 1'b1;
-      arid_q <= side_id_i;
-      araddr_q <= side_addr_i;
-      arlen_q <= side_len_i;
-    end else if (m_axi_arready_i) begin
-      arvalid_q <= 1'b0;
-    end
-  end
-
-  assign m_axi_arvalid_o = arvalid_q;
-  assign m_axi_arid_o = arid_q;
-  assign m_axi_araddr_o = araddr_q;
-  assign m_axi_arlen_o = arlen_q;
-  assign m_axi_arsize_o = AXI_SIZE_32B;
-  assign m_axi_arburst_o = AXI_BURST_INCR;
 
   // Hold ready high out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -485,15 +317,15 @@ module lhj_rd
         slot_arrived_q <= '0;
       end else begin
         if (slot_done) slot_busy_q[drain_slot_q] <= 1'b0;
-        if (ar_load) slot_busy_q[ar_slot_q] <= 1'b1;
+        if (ar_load) slot_busy_q[ar_slot] <= 1'b1;
         if (r_valid_q) begin
           slot_arrived_q[r_slot_q] <= r_last_q ? '0 : slot_arrived_q[r_slot_q] + 1'b1;
         end
       end
 
       if (ar_load) begin
-        slot_pending_q[ar_slot_q] <= 1'b1;
-        slot_len_q[ar_slot_q] <= BEAT_INDEX_W'(ar_take - 1'b1);
+        slot_pending_q[ar_slot] <= 1'b1;
+        slot_len_q[ar_slot] <= ar_last_index;
       end
       if (r_valid_q && r_last_q) slot_pending_q[r_slot_q] <= 1'b0;
     end
@@ -569,9 +401,9 @@ module lhj_rd
       last_lanes_q   <= '0;
       drain_last_q   <= 1'b0;
     end else if (drain_load) begin
-      drain_offset_q <= drain_segment.offset;
-      last_lanes_q   <= drain_segment.last_lanes;
-      drain_last_q   <= drain_segment.last;
+      drain_offset_q <= segment_offset;
+      last_lanes_q   <= segment_last_lanes;
+      drain_last_q   <= segment_last;
     end
   end
 
@@ -595,8 +427,8 @@ module lhj_rd
       items_left_q <= '0;
       reads_left_q <= '0;
     end else if (drain_load) begin
-      items_left_q <= drain_segment.items;
-      reads_left_q <= drain_segment.reads;
+      items_left_q <= segment_items;
+      reads_left_q <= segment_reads;
       first_item_q <= 1'b1;
       odd_beat_q   <= 1'b0;
     end else if (issue) begin
@@ -731,54 +563,27 @@ module lhj_rd
     end
   end
 
-  assign idle_o = !running_q && !arvalid_q && (slot_pending_q == '0) && !r_valid_q &&
+  assign idle_o = !running_q && !m_axi_arvalid_o && (slot_pending_q == '0) && !r_valid_q &&
       !item1_valid_q && !item2_valid_q && !rotate_valid && !beat_valid_o;
 
   // Assertions
 `ifndef SYNTHESIS
   logic [INFLIGHT_W-1:0] inflight;
-  logic [63:0] input_first_beat;
-  logic [63:0] input_last_beat;
-  logic [63:0] burst_first_beat;
-  logic [63:0] burst_last_beat;
-  logic [31:0] burst_end_index;
   logic [31:0] credit_sum;
   logic beat_stall;
   logic [ROB_ROWS-1:0] busy_rows;
   logic [SLOT_ENTRIES-1:0] younger_slots;
   logic oldest_last;
-  logic [63:0] setup_last_beat;
-  logic [63:0] walk_first_beat_q;
-  logic [63:0] walk_last_beat_q;
-  logic ar_side_q;
+  logic body_burst;
   logic drain_started_q;
-
-  // Keep the input beats of the segment behind each burst
-  assign setup_last_beat = (64'({segment_beat_q, offset_q}) + (64'(lane_count_q) << 3) - 64'd1) >>
-      OFFSET_W;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_first_beat_q <= '0;
-      walk_last_beat_q <= '0;
-      input_first_beat <= '0;
-      input_last_beat <= '0;
-      ar_side_q <= 1'b0;
       drain_started_q <= 1'b0;
-    end else begin
-      if (walker_load) begin
-        walk_first_beat_q <= 64'(segment_beat_q);
-        walk_last_beat_q  <= setup_last_beat;
-      end
-      if (ar_load) begin
-        input_first_beat <= walk_first_beat_q;
-        input_last_beat <= walk_last_beat_q;
-        ar_side_q <= 1'b0;
-      end else if (side_load) begin
-        ar_side_q <= 1'b1;
-      end
-      if (pass_start) drain_started_q <= 1'b0;
-      else if (drain_load) drain_started_q <= 1'b1;
+    end else if (pass_start) begin
+      drain_started_q <= 1'b0;
+    end else if (drain_load) begin
+      drain_started_q <= 1'b1;
     end
   end
 
@@ -791,10 +596,10 @@ module lhj_rd
   assign inflight = INFLIGHT_W'(item1_valid_q && item1_q.produce) +
       INFLIGHT_W'(item2_valid_q && item2_q.produce) + INFLIGHT_W'(rotate_valid);
   assign credit_sum = 32'(credit_q) + 32'(queue_count) + 32'(beat_valid_q) + 32'(inflight);
-  assign burst_first_beat = 64'(m_axi_araddr_o) >> OFFSET_W;
-  assign burst_last_beat = burst_first_beat + 64'(m_axi_arlen_o);
-  assign burst_end_index = 32'(m_axi_araddr_o[OFFSET_W+:BEAT_INDEX_W]) + 32'(m_axi_arlen_o);
   assign beat_stall = beat_valid_o && !beat_ready_i && !stopping;
+
+  // Side bursts carry IDs above the body slots, which the walk asserts.
+  assign body_burst = m_axi_arvalid_o && (32'(m_axi_arid_o) < BODY_SLOTS);
 
   // Find the head burst still owed with every younger burst back
   assign younger_slots = slot_busy_q & ~(SLOT_ENTRIES'(1) << drain_slot_q);
@@ -802,18 +607,8 @@ module lhj_rd
       ((slot_pending_q & younger_slots) == '0);
 `endif
 
-  `LHJ_ASSERT_HANDSHAKE(ArStable_A, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
-  `LHJ_ASSERT(ArIdStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arid_o))
-  `LHJ_ASSERT(ArLenStable_A, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_arlen_o))
-  `LHJ_ASSERT(ArAfterFirstBeat_A,
-              m_axi_arvalid_o && !ar_side_q |-> burst_first_beat >= input_first_beat)
-  `LHJ_ASSERT(ArBeforeLastBeat_A,
-              m_axi_arvalid_o && !ar_side_q |-> burst_last_beat <= input_last_beat)
-  `LHJ_ASSERT(ArInsideBlock_A, m_axi_arvalid_o |-> burst_end_index < RD_BURST_BEATS)
-  `LHJ_ASSERT(ArSlotBusy_A, m_axi_arvalid_o && !ar_side_q |-> slot_busy_q[m_axi_arid_o])
-  `LHJ_ASSERT(ArSlotPending_A, m_axi_arvalid_o && !ar_side_q |-> slot_pending_q[m_axi_arid_o])
-  `LHJ_ASSERT(SideIdOutsideSlots_A,
-              m_axi_arvalid_o && ar_side_q |-> 32'(m_axi_arid_o) >= BODY_SLOTS)
+  `LHJ_ASSERT(ArSlotBusy_A, body_burst |-> slot_busy_q[m_axi_arid_o])
+  `LHJ_ASSERT(ArSlotPending_A, body_burst |-> slot_pending_q[m_axi_arid_o])
   `LHJ_ASSERT(RreadyOutOfReset_A, $past(rst_ni) |-> m_axi_rready_o)
   `LHJ_ASSERT(RForPendingSlot_A, m_axi_rvalid_i |-> slot_pending_q[m_axi_rid_i])
   `LHJ_ASSERT(RLastAtSlotEnd_A,
@@ -823,9 +618,7 @@ module lhj_rd
   `LHJ_ASSERT(RowsInBusySlots_A, (row_valid_q & ~busy_rows) == '0)
   `LHJ_ASSERT(ReadBusySlot_A, read_issue |-> slot_busy_q[drain_slot_q])
   `LHJ_ASSERT(HeadReady_A, head_ready_q == row_valid_q[read_row])
-  `LHJ_ASSERT(NoIssueInSetup_A, setup_q && !drain_started_q |-> !issue)
-  `LHJ_ASSERT(SegmentNotEmpty_A, segment_take |-> take_tuples != '0)
-  `LHJ_ASSERT(SegmentQueueRoom_A, walker_load |-> 32'(segment_count) < SEGMENT_DEPTH)
+  `LHJ_ASSERT(NoIssueInSetup_A, setup && !drain_started_q |-> !issue)
   `LHJ_ASSERT(CreditBalance_A, credit_sum == OUT_DEPTH)
   `LHJ_ASSERT(NoPushWhenFull_A, queue_push |-> queue_room)
   `LHJ_ASSERT(QueueBehindRegister_A, queue_valid |-> beat_valid_q)
