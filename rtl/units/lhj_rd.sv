@@ -66,11 +66,8 @@ module lhj_rd
   localparam int unsigned OFFSET_W = $clog2(STRB_W);
   localparam int unsigned ROB_SLOT_W = $clog2(BODY_SLOTS);
 
-  // Slot state is kept for every slot number, used or not, so that no slot
-  // read can pass the end of its array.
-  localparam int unsigned SLOT_ENTRIES = 1 << ROB_SLOT_W;
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
-  localparam int unsigned ROB_ROWS = SLOT_ENTRIES * RD_BURST_BEATS;
+  localparam int unsigned ROB_ROWS = BODY_SLOTS * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
   localparam int unsigned LANE_COUNT_W = LEN_W + 3;
   localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
@@ -132,10 +129,10 @@ module lhj_rd
   logic drain_last_q;
 
   // Slot state
-  logic [SLOT_ENTRIES-1:0] slot_busy_q;
-  logic [SLOT_ENTRIES-1:0] slot_pending_q;
-  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_len_q;
-  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
+  logic [BODY_SLOTS-1:0] slot_busy_q;
+  logic [BODY_SLOTS-1:0] slot_pending_q;
+  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_len_q;
+  logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
   logic [ROB_ROWS-1:0] row_valid_q;
 
   // Data channel
@@ -572,7 +569,7 @@ module lhj_rd
   logic [31:0] credit_sum;
   logic beat_stall;
   logic [ROB_ROWS-1:0] busy_rows;
-  logic [SLOT_ENTRIES-1:0] younger_slots;
+  logic [BODY_SLOTS-1:0] younger_slots;
   logic oldest_last;
   logic body_burst;
   logic drain_started_q;
@@ -602,7 +599,7 @@ module lhj_rd
   assign body_burst = m_axi_arvalid_o && (32'(m_axi_arid_o) < BODY_SLOTS);
 
   // Find the head burst still owed with every younger burst back
-  assign younger_slots = slot_busy_q & ~(SLOT_ENTRIES'(1) << drain_slot_q);
+  assign younger_slots = slot_busy_q & ~(BODY_SLOTS'(1) << drain_slot_q);
   assign oldest_last = slot_pending_q[drain_slot_q] && (younger_slots != '0) &&
       ((slot_pending_q & younger_slots) == '0);
 `endif
@@ -610,6 +607,7 @@ module lhj_rd
   `LHJ_ASSERT(ArSlotBusy_A, body_burst |-> slot_busy_q[m_axi_arid_o])
   `LHJ_ASSERT(ArSlotPending_A, body_burst |-> slot_pending_q[m_axi_arid_o])
   `LHJ_ASSERT(RreadyOutOfReset_A, $past(rst_ni) |-> m_axi_rready_o)
+  `LHJ_ASSERT(RForBodySlot_A, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < BODY_SLOTS)
   `LHJ_ASSERT(RForPendingSlot_A, m_axi_rvalid_i |-> slot_pending_q[m_axi_rid_i])
   `LHJ_ASSERT(RLastAtSlotEnd_A,
               r_valid_q |-> r_last_q == (write_row[BEAT_INDEX_W-1:0] == slot_len_q[r_slot_q]))

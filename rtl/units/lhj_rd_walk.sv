@@ -8,7 +8,6 @@ module lhj_rd_walk
     parameter int unsigned BODY_SLOTS = RD_OUTSTANDING,
     parameter bit SEGMENT_PORT = 1'b0,
     localparam int unsigned ROB_SLOT_W = $clog2(BODY_SLOTS),
-    localparam int unsigned SLOT_ENTRIES = 1 << ROB_SLOT_W,
     localparam int unsigned OFFSET_W = $clog2(STRB_W),
     localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS),
     localparam int unsigned LANE_COUNT_W = LEN_W + 3,
@@ -42,7 +41,7 @@ module lhj_rd_walk
     input  logic [AXI_LEN_W-1:0] side_len_i,
 
     // Slot of the next body burst
-    input  logic [SLOT_ENTRIES-1:0] slot_busy_i,
+    input  logic [  BODY_SLOTS-1:0] slot_busy_i,
     output logic                    ar_load_o,
     output logic [  ROB_SLOT_W-1:0] ar_slot_o,
     output logic [BEAT_INDEX_W-1:0] ar_last_index_o,
