@@ -7,6 +7,7 @@ rtl/common/lhj_mwq.sv
 rtl/common/lhj_ram_1p.sv
 rtl/common/lhj_ram_1r1w.sv
 rtl/common/lhj_axil_port.sv
+rtl/common/lhj_regs_core.sv
 rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_rd_rotate.sv
 rtl/units/lhj_rd_walk.sv

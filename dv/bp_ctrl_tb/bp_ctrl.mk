@@ -9,7 +9,7 @@ BP_CTRL_TB_BINARY := $(BP_CTRL_TB_BUILD_DIR)/lhj_bp_ctrl_tb
 BP_CTRL_TB_SOURCES := $(wildcard dv/bp_ctrl_tb/*.cpp)
 BP_CTRL_TB_HEADERS := $(wildcard dv/bp_ctrl_tb/*.h) dv/unit/unit_main.h dv/unit/unit_bench.h sw/lhj_bp_regs.h
 BP_CTRL_TB_RTL_SOURCES := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv rtl/common/lhj_ram_1p.sv \
-	rtl/common/lhj_ram_1r1w.sv rtl/common/lhj_axil_port.sv rtl/units/lhj_ctrl_ring.sv \
+	rtl/common/lhj_ram_1r1w.sv rtl/common/lhj_axil_port.sv rtl/common/lhj_regs_core.sv rtl/units/lhj_ctrl_ring.sv \
 	rtl/units/lhj_bp_ctrl_regs.sv rtl/units/lhj_bp_ctrl_cpl.sv rtl/units/lhj_bp_ctrl_check.sv \
 	rtl/units/lhj_bp_ctrl_seq.sv rtl/units/lhj_bp_ctrl.sv
 

@@ -68,17 +68,11 @@ module lhj_bp_ctrl_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD_INFO = 12'h008;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CONTROL = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EVENTS = 12'h014;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_COUNT = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_COUNT = 12'h024;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_BASE = 12'h040;
-  localparam logic [AXIL_ADDR_W-1:0] REG_SUBMIT = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_LO = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_ROUNDS = 12'h094;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_POP = 12'h098;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_COUNT_LO = 12'h0A0;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_COUNT_HI = 12'h0A4;
 
@@ -98,51 +92,19 @@ module lhj_bp_ctrl_regs
   localparam int unsigned EVENT_JOB_ERROR = 1;
   localparam int unsigned EVENT_SUBMIT_OVERFLOW = 2;
 
-  // Control fields
-  localparam int unsigned CONTROL_ENABLE = 0;
-  localparam int unsigned CONTROL_ABORT = 1;
+  // Register core
+  logic    [AXIL_ADDR_W-1:0] read_addr;
+  logic    [AXIL_DATA_W-1:0] read_data;
+  logic    [   EVENTS_W-1:0] events_set;
+  bp_cpl_t                   head;
 
-  // Word addressing
-  localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned DESC_INDEX_W = $clog2(DESC_WORDS);
-  localparam int unsigned DESC_BLOCK_LSB = WORD_LSB + DESC_INDEX_W;
+  // The head record has no reserved field to read.
+  logic                      unused_bits;
+  assign unused_bits = ^head.reserved;
 
-  // Register port
-  logic                                        write_arrive;
-  logic    [ AXIL_ADDR_W-1:0]                  arrive_addr;
-  logic    [ AXIL_DATA_W-1:0]                  arrive_data;
-  logic    [ AXIL_STRB_W-1:0]                  arrive_strb;
-  logic                                        write_go;
-  logic    [ AXIL_ADDR_W-1:0]                  write_addr;
-  logic    [ AXIL_DATA_W-1:0]                  write_data;
-  logic    [ AXIL_STRB_W-1:0]                  write_strb;
-  logic    [ AXIL_ADDR_W-1:0]                  read_addr;
-  logic    [ AXIL_DATA_W-1:0]                  read_data;
-
-  // Register state
-  logic    [  DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
-  logic    [    EVENTS_W-1:0]                  events_q;
-  logic    [    EVENTS_W-1:0]                  events_d;
-  logic    [    EVENTS_W-1:0]                  events_set;
-  logic    [    EVENTS_W-1:0]                  events_clear;
-  logic    [    EVENTS_W-1:0]                  irq_enable_q;
-  logic                                        enable_q;
-  logic                                        abort_request_q;
-  logic                                        irq_q;
-  logic                                        submit_q;
-  logic                                        pop_q;
-  logic                                        desc_write;
-  logic    [DESC_INDEX_W-1:0]                  desc_index;
-  logic                                        desc_read;
-  logic    [DESC_INDEX_W-1:0]                  desc_read_index;
-  bp_cpl_t                                     head;
-
-  // ABORT looks only at the low byte of an arriving write, and the head record
-  // has no reserved field to read.
-  logic                                        unused_bits;
-  assign unused_bits = ^{arrive_strb[AXIL_STRB_W-1:1], head.reserved};
-
-  lhj_axil_port u_port (
+  lhj_regs_core #(
+      .EVENTS_W(EVENTS_W)
+  ) u_core (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -162,65 +124,21 @@ module lhj_bp_ctrl_regs
       .s_axil_rresp_o  (s_axil_rresp_o),
       .s_axil_rvalid_o (s_axil_rvalid_o),
       .s_axil_rready_i (s_axil_rready_i),
-      .write_arrive_o  (write_arrive),
-      .arrive_addr_o   (arrive_addr),
-      .arrive_data_o   (arrive_data),
-      .arrive_strb_o   (arrive_strb),
-      .write_go_o      (write_go),
-      .write_addr_o    (write_addr),
-      .write_data_o    (write_data),
-      .write_strb_o    (write_strb),
-      .read_go_o       (),
+      .events_set_i    (events_set),
+      .events_clear_o  (),
+      .write_go_o      (),
+      .write_addr_o    (),
+      .write_data_o    (),
+      .write_strb_o    (),
       .read_addr_o     (read_addr),
-      .read_data_i     (read_data)
+      .read_data_i     (read_data),
+      .desc_o          (desc_o),
+      .submit_o        (submit_o),
+      .cpl_pop_o       (cpl_pop_o),
+      .irq_o           (irq_o),
+      .enable_o        (enable_o),
+      .abort_request_o (abort_request_o)
   );
-
-  // Register ABORT from the handshake
-  // The abort then reaches the sequencer in the cycle after the handshake, a
-  // cycle ahead of the other register writes, as in the partitioner.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_request_q <= 1'b0;
-    end else begin
-      abort_request_q <= write_arrive && (arrive_addr == REG_CONTROL) && arrive_strb[0] &&
-          arrive_data[CONTROL_ABORT];
-    end
-  end
-
-  // Decode the write
-  assign desc_write = write_go &&
-      (write_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] == REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
-  assign desc_index = write_addr[WORD_LSB+:DESC_INDEX_W];
-
-  // Write staging words by byte
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_q <= '0;
-    end else if (desc_write) begin
-      for (int unsigned lane = 0; lane < AXIL_STRB_W; lane++) begin
-        if (write_strb[lane]) desc_q[desc_index][8*lane+:8] <= write_data[8*lane+:8];
-      end
-    end
-  end
-
-  // Write enables and commands
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q <= '0;
-      enable_q <= 1'b0;
-      submit_q <= 1'b0;
-      pop_q <= 1'b0;
-    end else begin
-      if (write_go && write_addr == REG_IRQ_ENABLE && write_strb[0]) begin
-        irq_enable_q <= write_data[EVENTS_W-1:0];
-      end
-      if (write_go && write_addr == REG_CONTROL && write_strb[0]) begin
-        enable_q <= write_data[CONTROL_ENABLE];
-      end
-      submit_q <= write_go && (write_addr == REG_SUBMIT);
-      pop_q <= write_go && (write_addr == REG_CPL_POP);
-    end
-  end
 
   // Collect events
   always_comb begin
@@ -230,65 +148,28 @@ module lhj_bp_ctrl_regs
     events_set[EVENT_SUBMIT_OVERFLOW] = overflow_event_i;
   end
 
-  // Clear events by writing one, and let a set in the same cycle win
-  assign events_clear = (write_go && write_addr == REG_EVENTS && write_strb[0]) ?
-      write_data[EVENTS_W-1:0] : '0;
-  assign events_d = (events_q & ~events_clear) | events_set;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      events_q <= events_d;
-      irq_q <= |(events_q & irq_enable_q);
-    end
-  end
-
-  assign desc_o = desc_q;
-  assign submit_o = submit_q;
-  assign cpl_pop_o = pop_q;
-  assign irq_o = irq_q;
-  assign enable_o = enable_q;
-  assign abort_request_o = abort_request_q;
-
-  // Select the read data
-  assign desc_read = (read_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] ==
-                      REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
-  assign desc_read_index = read_addr[WORD_LSB+:DESC_INDEX_W];
-
   // Show the head record, or zero when the queue is empty
   assign head = cpl_head_valid_i ? cpl_head_i : '0;
 
+  // Read the block's own registers
   always_comb begin
     read_data = '0;
     case (read_addr)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
       REG_BUILD_INFO: read_data = BUILD_INFO_VALUE;
-      REG_CONTROL: read_data = AXIL_DATA_W'(enable_q);
       REG_STATUS: read_data = AXIL_DATA_W'({sweeping_i, busy_i});
-      REG_EVENTS: read_data = AXIL_DATA_W'(events_q);
-      REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_q);
       REG_RING_COUNT: read_data = AXIL_DATA_W'(ring_count_i);
       REG_CPL_COUNT: read_data = AXIL_DATA_W'(cpl_count_i);
       REG_CPL_HEAD_LO: read_data = {8'b0, head.status, head.tag};
       REG_CPL_HEAD_ROUNDS: read_data = head.rounds;
       REG_CPL_HEAD_COUNT_LO: read_data = head.count[AXIL_DATA_W-1:0];
       REG_CPL_HEAD_COUNT_HI: read_data = head.count[RESULT_COUNT_W-1:AXIL_DATA_W];
-      default: begin
-        if (desc_read) read_data = desc_q[desc_read_index];
-      end
+      default: ;
     endcase
   end
 
   // Commands
-  `LHJ_ASSERT(AbortFromControl_A, abort_request_q |-> write_go && write_addr == REG_CONTROL)
-  `LHJ_ASSERT(OneCommand_A, $onehot0({submit_q, pop_q}))
-  `LHJ_ASSERT(CommandsApart_A, submit_q || pop_q |=> !submit_q && !pop_q)
-
-  // Events
-  `LHJ_ASSERT(IrqFollowsEvents_A, irq_q == |($past(events_q) & $past(irq_enable_q)))
-  `LHJ_COVER(SetMeetsClear_C, |(events_set & events_clear))
+  `LHJ_ASSERT(CommandsApart_A, submit_o || cpl_pop_o |=> !submit_o && !cpl_pop_o)
 
 endmodule

@@ -78,17 +78,11 @@ module lhj_ctrl_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD_INFO = 12'h008;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CONTROL = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EVENTS = 12'h014;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_COUNT = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_COUNT = 12'h024;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_BASE = 12'h040;
-  localparam logic [AXIL_ADDR_W-1:0] REG_SUBMIT = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_LO = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_CPL_HEAD_HI = 12'h094;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CPL_POP = 12'h098;
   localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_PUSH_LO = 12'h0A0;
   localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_PUSH_HI = 12'h0A4;
   localparam logic [AXIL_ADDR_W-1:0] REG_PAGE_COUNT = 12'h0A8;
@@ -121,57 +115,32 @@ module lhj_ctrl_regs
   localparam int unsigned EVENT_PAGE_DROPPED = 4;
   localparam int unsigned EVENT_PAGE_MISMATCH = 5;
 
-  // Control fields
-  localparam int unsigned CONTROL_ENABLE = 0;
-  localparam int unsigned CONTROL_ABORT = 1;
+  // Register core
+  logic                     write_go;
+  logic  [ AXIL_ADDR_W-1:0] write_addr;
+  logic  [ AXIL_DATA_W-1:0] write_data;
+  logic  [ AXIL_STRB_W-1:0] write_strb;
+  logic  [ AXIL_ADDR_W-1:0] read_addr;
+  logic  [ AXIL_DATA_W-1:0] read_data;
+  logic  [    EVENTS_W-1:0] events_set;
+  logic  [    EVENTS_W-1:0] events_clear;
 
-  // Word addressing
-  localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned DESC_INDEX_W = $clog2(DESC_WORDS);
-  localparam int unsigned DESC_BLOCK_LSB = WORD_LSB + DESC_INDEX_W;
+  // Paged registers
+  logic                     page_push_q;
+  page_t                    page_push_page_q;
+  logic                     page_discard_q;
+  logic  [   PAGE_HI_W-1:0] page_push_hi_q;
+  logic  [PAGE_COUNT_W-1:0] page_threshold_q;
+  logic  [ AXIL_DATA_W-1:0] page_head_lo;
+  logic  [ AXIL_DATA_W-1:0] page_head_hi;
 
-  // Register port
-  logic                                      write_arrive;
-  logic  [ AXIL_ADDR_W-1:0]                  arrive_addr;
-  logic  [ AXIL_DATA_W-1:0]                  arrive_data;
-  logic  [ AXIL_STRB_W-1:0]                  arrive_strb;
-  logic                                      write_go;
-  logic  [ AXIL_ADDR_W-1:0]                  write_addr;
-  logic  [ AXIL_DATA_W-1:0]                  w_data_q;
-  logic  [ AXIL_STRB_W-1:0]                  w_strb_q;
-  logic  [ AXIL_ADDR_W-1:0]                  read_addr;
-  logic  [ AXIL_DATA_W-1:0]                  read_data;
+  // The head record has no reserved field to read.
+  logic                     unused_bits;
+  assign unused_bits = ^cpl_head_i.reserved;
 
-  // Register state
-  logic  [  DESC_WORDS-1:0][AXIL_DATA_W-1:0] desc_q;
-  logic  [    EVENTS_W-1:0]                  events_q;
-  logic  [    EVENTS_W-1:0]                  events_d;
-  logic  [    EVENTS_W-1:0]                  events_set;
-  logic  [    EVENTS_W-1:0]                  events_clear;
-  logic  [    EVENTS_W-1:0]                  irq_enable_q;
-  logic                                      enable_q;
-  logic                                      abort_request_q;
-  logic                                      unused_bits;
-  logic                                      irq_q;
-  logic                                      submit_q;
-  logic                                      pop_q;
-  logic                                      page_push_q;
-  page_t                                     page_push_page_q;
-  logic                                      page_discard_q;
-  logic  [   PAGE_HI_W-1:0]                  page_push_hi_q;
-  logic  [PAGE_COUNT_W-1:0]                  page_threshold_q;
-  logic  [ AXIL_DATA_W-1:0]                  page_head_lo;
-  logic  [ AXIL_DATA_W-1:0]                  page_head_hi;
-  logic                                      desc_write;
-  logic  [DESC_INDEX_W-1:0]                  desc_index;
-  logic                                      desc_read;
-  logic  [DESC_INDEX_W-1:0]                  desc_read_index;
-
-  // ABORT looks only at the low byte of an arriving write, and the head record
-  // has no reserved field to read.
-  assign unused_bits = ^{arrive_strb[AXIL_STRB_W-1:1], cpl_head_i.reserved};
-
-  lhj_axil_port u_port (
+  lhj_regs_core #(
+      .EVENTS_W(EVENTS_W)
+  ) u_core (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -191,67 +160,21 @@ module lhj_ctrl_regs
       .s_axil_rresp_o  (s_axil_rresp_o),
       .s_axil_rvalid_o (s_axil_rvalid_o),
       .s_axil_rready_i (s_axil_rready_i),
-      .write_arrive_o  (write_arrive),
-      .arrive_addr_o   (arrive_addr),
-      .arrive_data_o   (arrive_data),
-      .arrive_strb_o   (arrive_strb),
+      .events_set_i    (events_set),
+      .events_clear_o  (events_clear),
       .write_go_o      (write_go),
       .write_addr_o    (write_addr),
-      .write_data_o    (w_data_q),
-      .write_strb_o    (w_strb_q),
-      .read_go_o       (),
+      .write_data_o    (write_data),
+      .write_strb_o    (write_strb),
       .read_addr_o     (read_addr),
-      .read_data_i     (read_data)
+      .read_data_i     (read_data),
+      .desc_o          (desc_o),
+      .submit_o        (submit_o),
+      .cpl_pop_o       (cpl_pop_o),
+      .irq_o           (irq_o),
+      .enable_o        (enable_o),
+      .abort_request_o (abort_request_o)
   );
-
-  // Register ABORT from the handshake rather than from write_go
-  // The abort then reaches the units in the cycle after the handshake, a cycle
-  // ahead of the other register writes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_request_q <= 1'b0;
-    end else begin
-      abort_request_q <= write_arrive && (arrive_addr == REG_CONTROL) && arrive_strb[0] &&
-          arrive_data[CONTROL_ABORT];
-    end
-  end
-
-  assign abort_request_o = abort_request_q;
-
-  // Decode the write
-  assign desc_write = write_go &&
-      (write_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] == REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
-  assign desc_index = write_addr[WORD_LSB+:DESC_INDEX_W];
-
-  // Write staging words by byte
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_q <= '0;
-    end else if (desc_write) begin
-      for (int unsigned lane = 0; lane < AXIL_STRB_W; lane++) begin
-        if (w_strb_q[lane]) desc_q[desc_index][8*lane+:8] <= w_data_q[8*lane+:8];
-      end
-    end
-  end
-
-  // Write enables and commands
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q <= '0;
-      enable_q <= 1'b0;
-      submit_q <= 1'b0;
-      pop_q <= 1'b0;
-    end else begin
-      if (write_go && write_addr == REG_IRQ_ENABLE && w_strb_q[0]) begin
-        irq_enable_q <= w_data_q[EVENTS_W-1:0];
-      end
-      if (write_go && write_addr == REG_CONTROL && w_strb_q[0]) begin
-        enable_q <= w_data_q[CONTROL_ENABLE];
-      end
-      submit_q <= write_go && (write_addr == REG_SUBMIT);
-      pop_q <= write_go && (write_addr == REG_CPL_POP);
-    end
-  end
 
   // Push and discard pages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,17 +188,17 @@ module lhj_ctrl_regs
       page_push_q <= PAGED && write_go && (write_addr == REG_PAGE_PUSH_LO);
       page_discard_q <= PAGED && write_go && (write_addr == REG_PAGE_DISCARD);
       if (PAGED && write_go && write_addr == REG_PAGE_PUSH_LO) begin
-        page_push_page_q.addr <= {page_push_hi_q, w_data_q[AXIL_DATA_W-1:PAGE_LSB]};
-        page_push_page_q.size <= w_data_q[PAGE_CODE_W-1:0];
+        page_push_page_q.addr <= {page_push_hi_q, write_data[AXIL_DATA_W-1:PAGE_LSB]};
+        page_push_page_q.size <= write_data[PAGE_CODE_W-1:0];
       end
       if (PAGED && write_go && write_addr == REG_PAGE_PUSH_HI) begin
         for (int unsigned lane = 0; lane < PAGE_HI_W / 8; lane++) begin
-          if (w_strb_q[lane]) page_push_hi_q[8*lane+:8] <= w_data_q[8*lane+:8];
+          if (write_strb[lane]) page_push_hi_q[8*lane+:8] <= write_data[8*lane+:8];
         end
       end
       if (PAGED && write_go && write_addr == REG_PAGE_THRESHOLD) begin
-        if (w_strb_q[0]) page_threshold_q[7:0] <= w_data_q[7:0];
-        if (w_strb_q[1]) page_threshold_q[PAGE_COUNT_W-1:8] <= w_data_q[PAGE_COUNT_W-1:8];
+        if (write_strb[0]) page_threshold_q[7:0] <= write_data[7:0];
+        if (write_strb[1]) page_threshold_q[PAGE_COUNT_W-1:8] <= write_data[PAGE_COUNT_W-1:8];
       end
     end
   end
@@ -295,48 +218,20 @@ module lhj_ctrl_regs
     events_set[EVENT_PAGE_MISMATCH] = PAGED && page_mismatch_i;
   end
 
-  // Clear events by writing one, and let a set in the same cycle win
-  assign events_clear = (write_go && write_addr == REG_EVENTS && w_strb_q[0]) ?
-      w_data_q[EVENTS_W-1:0] : '0;
-  assign events_d = (events_q & ~events_clear) | events_set;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      events_q <= events_d;
-      irq_q <= |(events_q & irq_enable_q);
-    end
-  end
-
-  assign desc_o = desc_q;
-  assign submit_o = submit_q;
-  assign cpl_pop_o = pop_q;
-  assign irq_o = irq_q;
-  assign enable_o = enable_q;
-
-  // Select the read data
-  assign desc_read = (read_addr[AXIL_ADDR_W-1:DESC_BLOCK_LSB] ==
-                      REG_DESC_BASE[AXIL_ADDR_W-1:DESC_BLOCK_LSB]);
-  assign desc_read_index = read_addr[WORD_LSB+:DESC_INDEX_W];
-
   // Show the head page, or zero when the ring is empty
   assign page_head_lo = (PAGED && page_head_valid_i) ?
       {page_head_i.addr[PAGE_LO_W-1:0], (PAGE_LSB - PAGE_CODE_W)'(0), page_head_i.size} : '0;
   assign page_head_hi = (PAGED && page_head_valid_i) ?
       AXIL_DATA_W'(page_head_i.addr[PAGE_ADDR_W-1:PAGE_LO_W]) : '0;
 
+  // Read the block's own registers
   always_comb begin
     read_data = '0;
     case (read_addr)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = VERSION_VALUE;
       REG_BUILD_INFO: read_data = BUILD_INFO_VALUE;
-      REG_CONTROL: read_data = AXIL_DATA_W'(enable_q);
       REG_STATUS: read_data = AXIL_DATA_W'({PAGED && page_mismatch_i, busy_i});
-      REG_EVENTS: read_data = AXIL_DATA_W'(events_q);
-      REG_IRQ_ENABLE: read_data = AXIL_DATA_W'(irq_enable_q);
       REG_RING_COUNT: read_data = AXIL_DATA_W'(ring_count_i);
       REG_CPL_COUNT: read_data = AXIL_DATA_W'(cpl_count_i);
       REG_CPL_HEAD_LO: begin
@@ -350,23 +245,18 @@ module lhj_ctrl_regs
       REG_PAGE_THRESHOLD: read_data = AXIL_DATA_W'(page_threshold_q);
       REG_PAGE_HEAD_LO: read_data = page_head_lo;
       REG_PAGE_HEAD_HI: read_data = page_head_hi;
-      default: begin
-        if (desc_read) read_data = desc_q[desc_read_index];
-      end
+      default: ;
     endcase
   end
 
   // Commands
-  `LHJ_ASSERT(AbortFromControl_A, abort_request_q |-> write_go && write_addr == REG_CONTROL)
-  `LHJ_ASSERT(OneCommand_A, $onehot0({submit_q, pop_q, page_push_q, page_discard_q}))
+  `LHJ_ASSERT(OneCommand_A, $onehot0({submit_o, cpl_pop_o, page_push_q, page_discard_q}))
   `LHJ_ASSERT(
       PagedRegistersQuiet_A,
       PAGED || (!page_push_q && !page_discard_q && page_push_hi_q == '0 && page_threshold_q == '0))
 
   // Events
-  `LHJ_ASSERT(IrqFollowsEvents_A, irq_q == |($past(events_q) & $past(irq_enable_q)))
-  `LHJ_ASSERT(PagedEventsQuiet_A, PAGED || events_q[EVENTS_W-1:EVENT_PAGES_LOW] == '0)
-  `LHJ_COVER(SetMeetsClear_C, |(events_set & events_clear))
+  `LHJ_ASSERT(PagedEventsQuiet_A, PAGED || events_set[EVENTS_W-1:EVENT_PAGES_LOW] == '0)
   `LHJ_COVER(LowMeetsClear_C, events_set[EVENT_PAGES_LOW] && events_clear[EVENT_PAGES_LOW])
 
 endmodule
