@@ -242,7 +242,9 @@ module lhj_ram_1r1w #(
     assign rdata_o = rdata_q;
 
   end else begin : gen_flops
-    logic [WIDTH-1:0] array_q [DEPTH];
+    // Rows up to the next power of two keep every read address inside the
+    // array. Only the DEPTH rows below are ever written (WriteInRange_A).
+    logic [WIDTH-1:0] array_q [1 << ADDR_W];
     logic [WIDTH-1:0] read_q;
     logic [WIDTH-1:0] rdata_q;
 

@@ -69,6 +69,8 @@ module lhj_rd
   localparam int unsigned BEAT_INDEX_W = $clog2(RD_BURST_BEATS);
   localparam int unsigned ROB_ROWS = BODY_SLOTS * RD_BURST_BEATS;
   localparam int unsigned ROW_W = ROB_SLOT_W + BEAT_INDEX_W;
+  localparam int unsigned SLOT_ENTRIES = 1 << ROB_SLOT_W;
+  localparam int unsigned ROW_ENTRIES = 1 << ROW_W;
   localparam int unsigned LANE_COUNT_W = LEN_W + 3;
   localparam int unsigned BYTES_W = LANE_COUNT_W + $clog2(LANE_BYTES) + 1;
   localparam int unsigned COUNT_W = BYTES_W - OFFSET_W;
@@ -134,6 +136,11 @@ module lhj_rd
   logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_len_q;
   logic [BODY_SLOTS-1:0][BEAT_INDEX_W-1:0] slot_arrived_q;
   logic [ROB_ROWS-1:0] row_valid_q;
+  logic [SLOT_ENTRIES-1:0] slot_busy;
+  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_len;
+  logic [SLOT_ENTRIES-1:0][BEAT_INDEX_W-1:0] slot_arrived;
+  logic [ROW_ENTRIES-1:0] row_valid;
+  logic ar_slot_busy;
 
   // Data channel
   logic rready_q;
@@ -221,6 +228,16 @@ module lhj_rd
     end
   end
 
+  // Read slot state through views padded to every slot number
+  // Slot numbers past the last body slot read as free and empty, so no read
+  // passes the end of an array. No burst or beat carries one of them
+  // (BodyIdInsideSlots_A, RForBodySlot_A).
+  assign slot_busy = SLOT_ENTRIES'(slot_busy_q);
+  assign slot_len = (SLOT_ENTRIES * BEAT_INDEX_W)'(slot_len_q);
+  assign slot_arrived = (SLOT_ENTRIES * BEAT_INDEX_W)'(slot_arrived_q);
+  assign row_valid = ROW_ENTRIES'(row_valid_q);
+  assign ar_slot_busy = slot_busy[ar_slot];
+
   // Walk the segments and present the bursts
   lhj_rd_walk #(
       .BODY_SLOTS  (BODY_SLOTS),
@@ -243,7 +260,7 @@ module lhj_rd
       .side_id_i         (side_id_i),
       .side_addr_i       (side_addr_i),
       .side_len_i        (side_len_i),
-      .slot_busy_i       (slot_busy_q),
+      .ar_slot_busy_i    (ar_slot_busy),
       .ar_load_o         (ar_load),
       .ar_slot_o         (ar_slot),
       .ar_last_index_o   (ar_last_index),
@@ -298,7 +315,7 @@ module lhj_rd
   end
 
   // Beats that arrive after an abort are counted and dropped.
-  assign write_row = {r_slot_q, slot_arrived_q[r_slot_q]};
+  assign write_row = {r_slot_q, slot_arrived[r_slot_q]};
   assign rob_write = r_valid_q && !stopping;
 
   // Update slot state
@@ -316,7 +333,7 @@ module lhj_rd
         if (slot_done) slot_busy_q[drain_slot_q] <= 1'b0;
         if (ar_load) slot_busy_q[ar_slot] <= 1'b1;
         if (r_valid_q) begin
-          slot_arrived_q[r_slot_q] <= r_last_q ? '0 : slot_arrived_q[r_slot_q] + 1'b1;
+          slot_arrived_q[r_slot_q] <= r_last_q ? '0 : slot_arrived[r_slot_q] + 1'b1;
         end
       end
 
@@ -365,7 +382,7 @@ module lhj_rd
   assign issue = (items_left_q != '0) && !stopping && (!needs_read || head_ready_q) &&
       (first_item_q || (credit_q != '0));
   assign read_issue = issue && needs_read;
-  assign slot_last = (drain_index_q == slot_len_q[drain_slot_q]);
+  assign slot_last = (drain_index_q == slot_len[drain_slot_q]);
   assign slot_done = read_issue && slot_last;
 
   // Mark tuple starts
@@ -448,7 +465,7 @@ module lhj_rd
   assign next_row = slot_last ? {next_slot(
       drain_slot_q
   ), BEAT_INDEX_W'(0)} : {drain_slot_q, drain_index_q + 1'b1};
-  assign next_ready = row_valid_q[next_row] || (rob_write && (write_row == next_row));
+  assign next_ready = row_valid[next_row] || (rob_write && (write_row == next_row));
 
   // The valid bit of the head row is looked up a cycle ahead, so the row lookup
   // stays out of the cycle that decides an issue and steps the drain counters.

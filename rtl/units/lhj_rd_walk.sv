@@ -41,7 +41,7 @@ module lhj_rd_walk
     input  logic [AXI_LEN_W-1:0] side_len_i,
 
     // Slot of the next body burst
-    input  logic [  BODY_SLOTS-1:0] slot_busy_i,
+    input  logic                    ar_slot_busy_i,
     output logic                    ar_load_o,
     output logic [  ROB_SLOT_W-1:0] ar_slot_o,
     output logic [BEAT_INDEX_W-1:0] ar_last_index_o,
@@ -223,7 +223,7 @@ module lhj_rd_walk
   // An address is loaded only while none is presented, which keeps ARREADY and
   // the error response off the address adders. A burst takes 16 cycles of data,
   // so one address every other cycle loses no throughput.
-  assign ar_step = (ar_left_q != '0) && !slot_busy_i[ar_slot_q] && !arvalid_q && !side_valid_i;
+  assign ar_step = (ar_left_q != '0) && !ar_slot_busy_i && !arvalid_q && !side_valid_i;
   assign ar_load = ar_step && !stopping_i;
 
   // A side burst takes the address register ahead of the walk.
