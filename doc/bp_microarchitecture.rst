@@ -253,8 +253,8 @@ Segments
 In segment mode ``lhj_rd`` takes its stream as a list of segments, each an
 address, a tuple count and a flag for the last segment of the read. A dense
 read is one segment, given in the start cycle. A segment is captured into a
-setup register, and the burst walk loads it once all bursts of the segment
-before it have been presented. The shapes of up to four walked segments wait in
+setup register of the walk (``lhj_rd_walk``), and the burst walk loads it once
+all bursts of the segment before it have been presented. The shapes of up to four walked segments wait in
 a queue for the drain, which realigns each segment from its start offset.
 The last beat of each segment has a lane prefix, and the next segment starts in
 lane 0, which gives the beat stream its lane masks. Only the last beat of the
@@ -262,9 +262,10 @@ last segment carries ``last``.
 
 Body bursts use IDs 0 to 14. Each owns one 16-beat slot of the reorder buffer,
 and a burst is presented only when its slot is free, so ``RREADY`` stays high.
-Slot 15 of the buffer exists but stays unused, because ID 15 is kept for page
-headers. The rest of ``lhj_rd`` is as in the partitioner, which the partitioner's
-microarchitecture document (*Microarchitecture*, section *Units*) describes.
+The slot state and the reorder buffer are sized by ``BODY_SLOTS``, so the engine
+carries 15 slots and 240 rows, and ID 15 is kept for page headers. The rest of
+``lhj_rd`` is as in the partitioner, which the partitioner's microarchitecture
+document (*Microarchitecture*, section *Units*) describes.
 
 Header reads
 ~~~~~~~~~~~~
@@ -660,8 +661,12 @@ Control
 Register port
 ~~~~~~~~~~~~~
 
-``lhj_bp_ctrl_regs`` uses the partitioner's ``lhj_axil_port`` with the engine's
-register map. The port accepts AW and W in any order and handles one write
+``lhj_bp_ctrl_regs`` uses the register core ``lhj_regs_core`` that the
+partitioner's register block uses, with three events. The core holds the
+AXI4-Lite port ``lhj_axil_port``, the staging words, ``CONTROL``, ``EVENTS``,
+``IRQ_ENABLE``, the interrupt and the ``SUBMIT`` and ``CPL_POP`` commands, and
+``lhj_bp_ctrl_regs`` adds the identity, status and completion head registers of
+the engine's register map. The port accepts AW and W in any order and handles one write
 and one read at a time. A write reaches the registers in the cycle after its
 last handshake, and ``SUBMIT`` and ``CPL_POP`` act one cycle after that. Only
 ``CONTROL.ABORT`` is decoded in the handshake cycle (see `Aborts and errors`_).
@@ -726,7 +731,7 @@ RAMs
      - 16 fakeram_256x128
    * - read reorder buffer
      - ``lhj_rd``
-     - 256 x 256, 16 slots of 16 beats
+     - 240 x 256, 15 slots of 16 beats
      - 1R1W
      - 8 fakeregfile_128x64
    * - write staging
@@ -745,8 +750,8 @@ RAMs
      - 1R1W
      - 2 fakeregfile_128x64
 
-The staging RAM uses 32 of the 128 rows of its register files, and the
-completion queue 64.
+The staging RAM uses 32 of the 128 rows of its register files, the
+completion queue 64, and the reorder buffer 240 of its 256.
 
 Queues and buffers
 ------------------
@@ -759,7 +764,7 @@ Queues and buffers
      - Depth
      - Entry
    * - segment queue
-     - ``lhj_rd``
+     - ``lhj_rd_walk``
      - 4
      - walked segment shape
    * - beat output
@@ -887,8 +892,8 @@ Departures from the plan
 
 The RTL follows the engine's plan except in these places:
 
-- Body reads use 15 IDs and the reorder buffer's 16th slot is unused, because a
-  page header needs a separate ID to bypass the in-order drain.
+- Body reads use 15 IDs and the reorder buffer holds 15 slots, because a page
+  header needs a separate ID to bypass the in-order drain.
 - The next page header is requested when the current page is taken, not when
   its header arrives, because taking a page waits for the segment register.
 - Hop requests wait as bits of the context state with one candidate per bank,

@@ -303,3 +303,43 @@ list (``dv/tests/bp_tests.txt``) and its unit lists (``dv/tests/bp_*_tests.txt``
      - wrong specification
      - The interface now reads the next header only when the chain continues past the current page.
      - engine top ``sources``, ``chain_errors``
+   * - E11
+     - The engine's read manager has 15 body IDs (``BODY_SLOTS = 15``). Its slot state and reorder buffer were sized for the next power of two, so the engine carried a 16th slot with its busy, pending, length and arrival state and 16 reorder rows of 32 bytes that no burst can reach.
+     - area
+     - The slot state and the reorder buffer hold exactly ``BODY_SLOTS`` slots, 240 rows in the engine, and the assertions ``BodyIdInsideSlots_A`` and ``RForBodySlot_A`` keep every body burst and every R beat that reaches the buffer below that count. Slot state is read through views padded with free, empty slots to the next power of two, so that no read passes the end of an array, which the elaboration check refuses. The buffer still takes the same eight register files, because 240 rows need two of 128.
+     - engine rd list; engine top ``smoke``, ``regs``; the partitioner's read manager proved equal to the one before by ``rd_walk_partitioner``
+
+Shared modules
+--------------
+
+A reading of the modules that both blocks share, against the project's rules
+for module size and shared code, found the cases H1 to H3. Each fix changes no
+port and no behaviour at a port. The refactor equivalences of
+``formal/run.py --refactors`` prove each changed module equal to the one before
+it, for the partitioner's and the engine's parameters (formal/README.rst, section
+*Refactor equivalences*).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - ``lhj_rd`` held about 690 lines of logic once the engine's segment port and side port for page headers were added, past the size at which a module is split.
+     - rule
+     - The segment intake, the burst walk, the AR register with the side bursts and the segment queue moved into ``lhj_rd_walk``. ``lhj_rd`` keeps the slot state, the reorder buffer, the drain and the output, about 510 lines of logic.
+     - ``rd_walk_partitioner``, ``rd_walk_engine``; ``rd_ownership``, ``rd_counts``; top and paged lists; engine rd list
+   * - H2
+     - ``lhj_bp_ctrl_regs`` repeated the staging words, ``CONTROL``, the events, the interrupt and the commands of ``lhj_ctrl_regs`` line for line, so a fix to one block's copy would have missed the other.
+     - rule
+     - Both register blocks use ``lhj_regs_core`` in ``rtl/common``, which holds the AXI4-Lite port and that logic. Each block keeps its own offsets, event sources and read registers.
+     - ``regs_core_contiguous``, ``regs_core_paged``, ``regs_core_engine``; top ``regs``; engine ctrl list; mutants M23 and M35
+   * - H3
+     - In ``lhj_ctrl_regs`` the write data and strobes of the register port were wires named ``w_data_q`` and ``w_strb_q``, names of registers kept only so that the line of mutant M23 still matched its row.
+     - rule
+     - The wires are named ``write_data`` and ``write_strb``, and the row of M23 names the new line text in ``lhj_regs_core``.
+     - mutant M23

@@ -177,6 +177,14 @@ looked up a cycle ahead and held in a register, so a read is issued from
 registered state alone. The beat leaves rd from an output register. An AR is
 presented at most every other cycle, which is ample for 16-beat bursts.
 
+rd is built from two modules. ``lhj_rd_walk`` takes the pass (or, in the
+engine, each segment of its segment port), sizes the bursts, holds the AR
+register with the side bursts that the engine uses for page headers, and queues
+the shape of each walked segment for the drain. ``lhj_rd`` holds the slot state,
+the reorder buffer, the drain, the rotator and the output. The slot state and
+the reorder buffer are sized by the parameter ``BODY_SLOTS``, which is 16 in the
+partitioner, so the buffer has 256 rows of 32 bytes.
+
 ``lhj_hash`` computes ``(f(key) >> shift) & (2^bits - 1)`` in four stages for
 both modes. The key is the first 4 or 8 bytes of the tuple. In radix mode
 ``f(key)`` is the key, zero-extended. In hash mode it is the low 64 bits of
@@ -304,6 +312,13 @@ write channel stalled, reaches it.
 
 ``lhj_ctrl`` runs the AXI4-Lite subordinate, the descriptor staging registers,
 the 64-entry descriptor ring, the 64-entry completion queue and the sequencer.
+Its register block ``lhj_ctrl_regs`` holds the identity, status, completion
+head and paged registers. The AXI4-Lite port, the staging words, ``CONTROL``,
+``EVENTS``, ``IRQ_ENABLE``, the interrupt and the ``SUBMIT`` and ``CPL_POP``
+commands sit in ``lhj_regs_core`` in ``rtl/common``, which the engine's register
+block uses as well. The core reads the block's registers through a read port of
+the block, and hands the write of the port to the block, which the paged
+registers decode.
 The sequencer leaves ``PHASE_IDLE`` only while ``CONTROL.ENABLE`` is set, the
 ring holds a descriptor and the completion queue has room. ``ENABLE`` is read
 from its register, so a write that clears it in the cycle of a take lets that

@@ -634,7 +634,7 @@ filled, so none of them reaches it.
      - ``lhj_ctrl``
      - ``cpl_full``, ``meet_submit_take``
    * - ``SetMeetsClear_C``
-     - ``lhj_ctrl_regs``
+     - ``lhj_regs_core``
      - ``meet_set_clear``
    * - ``LowMeetsClear_C``
      - ``lhj_ctrl_regs``
