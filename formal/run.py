@@ -50,6 +50,43 @@ PROOFS = [
 ]
 MUTANT_TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 
+# Refactor equivalences as (name, eqy file, gold commit, gate commit), where a
+# gate commit of None stands for the working tree. They prove a module split
+# equal to the module before it, so they run only with --refactors.
+BEFORE_SPLIT = "5329b60db6ac12c5680d91168ca936f465022192"
+RD_WALK_SPLIT = "c6066cd377fe6d98bd3ce29ca06cae7951fa72ce"
+REFACTORS = [
+    ("rd_walk_partitioner", "formal/lhj_rd_walk_equiv.eqy", BEFORE_SPLIT, None),
+    ("rd_walk_engine", "formal/lhj_rd_walk_bp_equiv.eqy", BEFORE_SPLIT, RD_WALK_SPLIT),
+    ("regs_core_contiguous", "formal/lhj_regs_core_contiguous_equiv.eqy", BEFORE_SPLIT, None),
+    ("regs_core_paged", "formal/lhj_regs_core_paged_equiv.eqy", BEFORE_SPLIT, None),
+    ("regs_core_engine", "formal/lhj_regs_core_bp_equiv.eqy", BEFORE_SPLIT, None),
+]
+
+
+# Lay out the RTL of a commit, or of the working tree, in a folder
+def export_rtl(commit, target):
+    if commit is None:
+        shutil.copytree(os.path.join(ROOT, "rtl"), target)
+        return ""
+    os.makedirs(target)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", commit, "rtl"], capture_output=True)
+    if archive.returncode != 0:
+        return f"commit {commit} not found: {archive.stderr.decode(errors='replace').strip()}"
+    unpack = subprocess.run(["tar", "-x", "--strip-components=1", "-C", target], input=archive.stdout,
+                            capture_output=True)
+    if unpack.returncode != 0:
+        return f"cannot unpack the RTL of {commit}"
+    return ""
+
+
+def prepare_refactor(gold_commit, gate_commit, source_dir):
+    if os.path.exists(source_dir):
+        shutil.rmtree(source_dir)
+    os.makedirs(source_dir)
+    return (export_rtl(gold_commit, os.path.join(source_dir, "gold")) or
+            export_rtl(gate_commit, os.path.join(source_dir, "gate")))
+
 
 # Lay out the original RTL as gold and a mutated copy as gate
 # The line is found by its text, as the mutant runner does, because later
@@ -81,8 +118,12 @@ def prepare_mutant(mutant_id, source_dir):
 
 
 def proof_command(proof, build_dir):
-    name, config, task = proof
+    name, config, task = proof[:3]
     work_dir = os.path.join(build_dir, name)
+    if len(proof) == 4:
+        source_dir = os.path.join(build_dir, name + "_src")
+        error = prepare_refactor(task, proof[3], source_dir)
+        return ["eqy", "-f", "-j", "1", "-d", work_dir, os.path.join(ROOT, config)], source_dir, error
     if config.endswith(".eqy"):
         source_dir = os.path.join(build_dir, name + "_src")
         error = prepare_mutant(task, source_dir)
@@ -152,9 +193,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--filter", default="")
+    parser.add_argument("--refactors", action="store_true",
+                        help="run the refactor equivalences in place of the proof list")
     args = parser.parse_args()
 
-    selected = [proof for proof in PROOFS if re.search(args.filter, proof[0])]
+    selected = [proof for proof in (REFACTORS if args.refactors else PROOFS) if re.search(args.filter, proof[0])]
     build_dir = os.path.join(ROOT, args.build)
     os.makedirs(build_dir, exist_ok=True)
     print(f"formal: {len(selected)} proofs, {args.jobs} at a time", flush=True)

@@ -1,0 +1,20 @@
+# Register core, partitioner's paged build
+# Nets of the core are matched to those of the old register block by their
+# names below u_core.
+[gold]
+read_slang -D SYNTHESIS -I gold/common --top lhj_ctrl_regs -G BUILD=lhj_pkg::BUILD_PAGED gold/pkg/lhj_pkg.sv gold/common/lhj_axil_port.sv gold/units/lhj_ctrl_regs.sv
+prep -top lhj_ctrl_regs
+flatten
+
+[gate]
+read_slang -D SYNTHESIS -I gate/common --top lhj_ctrl_regs -G BUILD=lhj_pkg::BUILD_PAGED gate/pkg/lhj_pkg.sv gate/common/lhj_axil_port.sv gate/common/lhj_regs_core.sv gate/units/lhj_ctrl_regs.sv
+prep -top lhj_ctrl_regs
+flatten
+
+[match *]
+final-gold-match *
+gold-match * u_core.\1
+
+[strategy sat]
+use sat
+depth 1
