@@ -6,11 +6,13 @@ rtl/common/lhj_mwq.sv
 rtl/common/lhj_ram_1p.sv
 rtl/common/lhj_ram_1r1w.sv
 rtl/common/lhj_axil_port.sv
+rtl/common/lhj_regs_core.sv
 rtl/units/lhj_ctrl_regs.sv
 rtl/units/lhj_ctrl_ring.sv
 rtl/units/lhj_ctrl_seq.sv
 rtl/units/lhj_ctrl.sv
 rtl/units/lhj_rd_rotate.sv
+rtl/units/lhj_rd_walk.sv
 rtl/units/lhj_rd.sv
 rtl/units/lhj_hash.sv
 rtl/units/lhj_hist_bank.sv
