@@ -82,7 +82,7 @@ ignored. The handshake of a write is the later of its AW and W handshakes.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x01000001, [31:24] major, [23:16] minor, [15:0] patch (release 1.0.1)
+     - 0x01000002, [31:24] major, [23:16] minor, [15:0] patch (release 1.0.2)
    * - 0x008
      - ``BUILD_INFO``
      - RO
