@@ -5,10 +5,12 @@ TOOL_COMMANDS += laypnr eqcheck
 # Layout
 # The stock flow runs with the router in place of openroad, and takes the
 # synthesized netlist in place of its own synthesis. The router's own repair
-# on extracted wires runs after detailed routing.
+# on extracted wires runs after detailed routing. The units are kept as
+# modules, and every step keeps their ports as they are, so that the routed
+# netlist of each unit can be proved alone.
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
-  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) PNR_KEEP_MODULES=1 \
   PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_BUILD=$* PNR_SOURCE_DIR=$(CURDIR) \
   POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
 

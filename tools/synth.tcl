@@ -1,7 +1,8 @@
 # Top-level synthesis
 
 # Read the settings passed by the make rule
-# Only the parameters may be empty, because some units have none.
+# Only the parameters and the kept modules may be empty, because some units
+# have no parameters and most runs flatten the design.
 proc setting {name} {
   global env
   if {![info exists env($name)] || $env($name) eq ""} {
@@ -22,6 +23,7 @@ set lefs [setting SYNTH_LEFS]
 set dont_use [setting SYNTH_DONT_USE]
 set defines [setting SYNTH_DEFINES]
 set parameters [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
+set keep_modules [expr {[info exists env(SYNTH_KEEP_MODULES)] ? $env(SYNTH_KEEP_MODULES) : ""}]
 set threads [setting SYNTH_THREADS]
 set flop_array_bits [setting SYNTH_FLOP_ARRAY_BITS]
 set margin_ps [setting SYNTH_MARGIN_PS]
@@ -51,6 +53,15 @@ set_thread_count $threads
 read_liberty -dont_use $dont_use {*}$cell_libs
 read_liberty {*}$macro_libs
 read_lef {*}$lefs
+
+# Kept modules
+# Each kept module is built where it stands but keeps the ports of its text,
+# and nothing crosses its border, so that its netlist can be proved alone
+# against its own RTL.
+if {$keep_modules ne ""} {
+  puts "synth: keeping the modules $keep_modules"
+  set_keep_hierarchy -in_place {*}$keep_modules
+}
 
 # Sources
 set rtl_options [list -top $top]
