@@ -9,6 +9,11 @@ export DESIGN_NICKNAME = lhj_top
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SOURCE_DIR)/syn/lhj_top.sdc
 
+# Units
+# The netlist keeps each unit of lhj_top as a module, and the layout keeps
+# that hierarchy, so that the routed netlist of each unit can be proved alone.
+export OPENROAD_HIERARCHICAL = 1
+
 # SRAM macros
 PNR_MACROS = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

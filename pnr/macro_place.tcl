@@ -57,7 +57,8 @@ foreach inst [$block getInsts] {
     continue
   }
   incr macro_count
-  set name [string map {\\ {}} [$inst getName]]
+  # Join the levels of a kept unit with a dot, as in a flat netlist
+  set name [string map {\\ {} / .} [$inst getName]]
   set group ""
   foreach entry $macro_groups {
     if {[string match [lindex $entry 1] $name]} {
