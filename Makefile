@@ -152,8 +152,6 @@ PNR_PARTITION_BITS_MAX := 12
 PNR_CORES ?= 4
 PNR_STEPS := synth layout figures gls reset unit-equivalence
 PNR_RESULTS = $(PNR_DIR)/$*/flow/results/asap7/$(TOP)/base
-PNR_UNITS_contiguous := lhj_ctrl lhj_rd lhj_hash lhj_hist lhj_fill lhj_flush lhj_meta
-PNR_UNITS_paged := lhj_ctrl lhj_rd lhj_hash lhj_hist lhj_fill lhj_flush lhj_meta_page
 PNR_TEST_contiguous := smoke
 PNR_TEST_paged := paged_regs
 PNR_TEST_LIST_contiguous := dv/tests/tests.txt
@@ -186,7 +184,7 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 
 # Synthesize at the layout size
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
-	@$(MAKE) synth-netlist-$* SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_KEEP_MODULES='$(PNR_UNITS_$*)' \
+	@$(MAKE) synth-netlist-$* SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_KEEP_MODULES='$(call PNR_UNIT_EQ_BOXES,$*)' \
 	  SYNTH_PARAMETERS='BUILD=lhj_pkg::$(BUILD_NAME_$*) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)'
 	@cat $(PNR_DIR)/$*/synth/summary.txt
 
