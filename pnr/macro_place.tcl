@@ -57,11 +57,13 @@ foreach inst [$block getInsts] {
     continue
   }
   incr macro_count
-  # Join the levels of a kept unit with a dot, as in a flat netlist
-  set name [string map {\\ {} / .} [$inst getName]]
+  set name [string map {\\ {}} [$inst getName]]
+
+  # Match the levels of a kept unit as those of a flat netlist
+  set flat_name [string map {/ .} $name]
   set group ""
   foreach entry $macro_groups {
-    if {[string match [lindex $entry 1] $name]} {
+    if {[string match [lindex $entry 1] $flat_name]} {
       set group [lindex $entry 0]
       break
     }
