@@ -229,10 +229,13 @@ PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE_$(2
   $(addprefix -G ,$(call PNR_UNIT_EQ_PARAMETERS_$(2),$(1))) -f $(FILELIST) $(SYNTH_MODELS)
 
 # Netlist of one proof, cut out of the build's netlist
+# The layout removes the logic of unit outputs that nothing in the top reads,
+# so the cutter takes such outputs off the unit, and they are taken off its
+# reference too. The top proof still sees them unread at the unit boxes.
 PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ_NETLIST),$(1)) --top $(TOP) \
   $(if $(filter top,$(2)),--boxes $(foreach unit,$(PNR_UNIT_EQ_UNITS),\
     $(call PNR_UNIT_EQ_INSTANCE_$(unit),$(1))=$(call PNR_UNIT_EQ_MODULE_$(unit),$(1))),\
-    --unit $(call PNR_UNIT_EQ_INSTANCE_$(2),$(1)) --name $(call PNR_UNIT_EQ_MODULE_$(2),$(1))) \
+    --unit $(call PNR_UNIT_EQ_INSTANCE_$(2),$(1)) --name $(call PNR_UNIT_EQ_MODULE_$(2),$(1)) --unread $(3)/unread.txt) \
   -o $(3)/eq/in/netlist.v
 
 # Equivalence job of one proof
@@ -295,11 +298,12 @@ $(PNR_UNIT_EQ_PROOF_TARGETS): pnr-unit-proof-%:
 	@$(call PNR_UNIT_EQ_PROOF,$(PNR_UNIT_EQ_STEM_BUILD),$(PNR_UNIT_EQ_STEM_PROOF),$(PNR_UNIT_EQ_STEM_DIR))
 
 PNR_UNIT_EQ_PROOF = \
-	rm -rf $(3) && mkdir -p $(3)/eq/in; \
+	rm -rf $(3) && mkdir -p $(3)/eq/in && touch $(3)/unread.txt; \
 	echo "pnr: $(1) build, $(2) proof, writing the reference of $(call PNR_UNIT_EQ_MODULE_$(2),$(1))"; \
-	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log >&2; exit 1; }; \
 	$(call PNR_UNIT_EQ_CUT_CMD,$(1),$(2),$(3)) > $(3)/cut.log 2>&1 || { cat $(3)/cut.log >&2; exit 1; }; \
 	cat $(3)/cut.log; \
+	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) $$(sed 's/^/--remove-port /' $(3)/unread.txt) > $(3)/ref.log 2>&1 \
+	  || { tail -20 $(3)/ref.log >&2; exit 1; }; \
 	cp -r $(PNR_DIR)/$(1)/synth/stages $(3)/eq/in/stages; \
 	$(call PNR_UNIT_EQ_JOB,$(1),$(2)) > $(3)/eq/job.yaml; \
 	echo "pnr: $(1) build, $(2) proof, budget $(call PNR_UNIT_EQ_BUDGET,$(2)) s"; \
