@@ -31,12 +31,15 @@ PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) $(addprefix --blackbox ,$(SYNT
 PNR_EQ_BUDGET_S := 3600
 PNR_COMMA := ,
 PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
-PNR_EQ_JOB = printf '%s\n' \
+
+# Write a job from the files read beside each design, the top and the budget
+# Every equivalence job of the project is written by this one command.
+EQ_JOB = printf '%s\n' \
   "input_paths:" \
-  "  - ['in/ref.v']" \
-  "  - ['in/netlist.v']" \
-  "verilog_design1_top: '$(TOP)'" \
-  "verilog_design2_top: '$(TOP)'" \
+  "  - ['in/ref.v'$(1)]" \
+  "  - ['in/netlist.v'$(1)]" \
+  "verilog_design1_top: '$(2)'" \
+  "verilog_design2_top: '$(2)'" \
   "liberty_files: [$(PNR_EQ_LIBS)]" \
   "mode: replace" \
   "golden_x: free" \
@@ -44,8 +47,9 @@ PNR_EQ_JOB = printf '%s\n' \
   "clock: ['clk_i']" \
   "hints: ['in/stages']" \
   "report_json: 'report.json'" \
-  "budget_wall_s: $(PNR_EQ_BUDGET_S)" \
+  "budget_wall_s: $(3)" \
   "threads: $(JOBS)"
+PNR_EQ_JOB = $(call EQ_JOB,,$(TOP),$(PNR_EQ_BUDGET_S))
 PNR_EQ_CMD = cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml 2>&1 | tee eq.log
 
 # Gate-level simulation

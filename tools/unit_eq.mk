@@ -85,23 +85,7 @@ UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(UNIT_EQ_TOP_$*) $(addprefix --b
 # its own folder, so they lie one folder below, and the macros are read from
 # their Liberty files, which have no function. Only exit code 0 is a pass,
 # because a fault can also end without an answer (exit code 2).
-UNIT_EQ_COMMA := ,
-UNIT_EQ_LIBS = $(subst ' ','$(UNIT_EQ_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
-UNIT_EQ_JOB = printf '%s\n' \
-  "input_paths:" \
-  "  - ['in/ref.v']" \
-  "  - ['in/netlist.v']" \
-  "verilog_design1_top: '$(UNIT_EQ_TOP_$*)'" \
-  "verilog_design2_top: '$(UNIT_EQ_TOP_$*)'" \
-  "liberty_files: [$(UNIT_EQ_LIBS)]" \
-  "mode: replace" \
-  "golden_x: free" \
-  "coarse_cells: true" \
-  "clock: ['clk_i']" \
-  "hints: ['in/stages']" \
-  "report_json: 'report.json'" \
-  "budget_wall_s: $(UNIT_EQ_BUDGET)" \
-  "threads: $(JOBS)"
+UNIT_EQ_JOB = $(call EQ_JOB,,$(UNIT_EQ_TOP_$*),$(UNIT_EQ_BUDGET))
 
 # The guard ends a checker that overruns its own budget by far, which is then
 # a failure like any other.
@@ -242,22 +226,8 @@ PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ
 # The job is the one of the unit proofs. The top reads the ports of the unit
 # boxes from the reference's boxes file. The checker takes clock and reset
 # pins only of library boxes, so the pins of a unit box are compared as data.
-PNR_UNIT_EQ_BOX_FILE = $(if $(filter top,$(2)),$(UNIT_EQ_COMMA) 'in/ref.v.boxes')
-PNR_UNIT_EQ_JOB = printf '%s\n' \
-  "input_paths:" \
-  "  - ['in/ref.v'$(PNR_UNIT_EQ_BOX_FILE)]" \
-  "  - ['in/netlist.v'$(PNR_UNIT_EQ_BOX_FILE)]" \
-  "verilog_design1_top: '$(call PNR_UNIT_EQ_MODULE_$(2),$(1))'" \
-  "verilog_design2_top: '$(call PNR_UNIT_EQ_MODULE_$(2),$(1))'" \
-  "liberty_files: [$(UNIT_EQ_LIBS)]" \
-  "mode: replace" \
-  "golden_x: free" \
-  "coarse_cells: true" \
-  "clock: ['clk_i']" \
-  "hints: ['in/stages']" \
-  "report_json: 'report.json'" \
-  "budget_wall_s: $(call PNR_UNIT_EQ_BUDGET,$(2))" \
-  "threads: $(JOBS)"
+PNR_UNIT_EQ_BOX_FILE = $(if $(filter top,$(2)),$(PNR_COMMA) 'in/ref.v.boxes')
+PNR_UNIT_EQ_JOB = $(call EQ_JOB,$(PNR_UNIT_EQ_BOX_FILE),$(call PNR_UNIT_EQ_MODULE_$(2),$(1)),$(call PNR_UNIT_EQ_BUDGET,$(2)))
 
 PNR_UNIT_EQ_GUARD_S = $$(( $(call PNR_UNIT_EQ_BUDGET,$(2)) + 600 ))
 
