@@ -144,8 +144,9 @@ synth-bp:
 # Layout
 # Both builds are laid out from the same RTL and constraints at the size that
 # pnr/README.rst gives with its reason. Each build is synthesized by its
-# synthesis rule, laid out by the stock flow, proved equal to its RTL, and its
-# netlist runs one top-level test and the reset check.
+# synthesis rule with its units kept as modules, laid out by the stock flow,
+# and its netlist runs one top-level test and the reset check. The routed
+# netlist is then proved equal to the RTL unit by unit.
 PNR_DIR := build/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_PARTITION_BITS_MAX := 12
