@@ -10,9 +10,10 @@ TOOL_COMMANDS += laypnr eqcheck
 # netlist of each unit can be proved alone.
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
-  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) PNR_KEEP_MODULES=1 \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
   PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_BUILD=$* PNR_SOURCE_DIR=$(CURDIR) \
-  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
+  POST_SYNTH_TCL=$(CURDIR)/tools/keep_modules.tcl POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
 
 # Equivalence reference
 # The reference is written from the RTL at the layout size, with the macros as
