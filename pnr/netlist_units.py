@@ -9,10 +9,13 @@ from pathlib import Path
 MODULE_START = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
 MODULE_END = re.compile(r"^\s*endmodule\b")
 INSTANCE_START = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\()")
-KEYWORDS = {"input", "output", "inout", "wire", "assign", "reg", "supply0", "supply1", "tri"}
-CONSTANT_OR_MARK = re.compile(r"[^\w$]|\d+('[bodhBODH][0-9a-fA-FxXzZ_]+)?")
-DECLARATIONS = {"input", "output", "inout", "wire", "reg", "supply0", "supply1", "tri"}
 TOKEN = re.compile(r"\\\S+|[A-Za-z_][\w$]*|\d+'[bodhBODH][0-9a-fA-FxXzZ_]+|\d+|//[^\n]*|/\*.*?\*/|\S", re.S)
+CONSTANT_OR_MARK = re.compile(r"[^\w$]|\d+('[bodhBODH][0-9a-fA-FxXzZ_]+)?")
+KEYWORDS = {"input", "output", "inout", "wire", "assign", "reg", "supply0", "supply1", "tri"}
+DECLARATIONS = {"input", "output", "inout", "wire", "reg", "supply0", "supply1", "tri"}
+
+# Output pins of the standard cells
+CELL_OUTPUTS = {"Y", "QN", "Q", "H", "L", "CON", "SN"}
 
 
 class NetlistError(Exception):
@@ -105,48 +108,25 @@ def connections(tokens):
     return pins
 
 
-def unread_outputs(modules, top, instance, master):
-    """List the outputs of a unit that nothing in the top reads"""
-    top_statements = statements(modules[top])
-    ports = set(top_statements[0][2:]) if top_statements else set()
-    uses = {}
-    for tokens in top_statements[1:]:
+def port_directions(lines):
+    """Map the ports of a module to their direction"""
+    directions = {}
+    for tokens in statements(lines)[1:]:
+        if tokens and tokens[0] in ("input", "output", "inout"):
+            for token in tokens[1:]:
+                if not CONSTANT_OR_MARK.fullmatch(token):
+                    directions[token] = tokens[0]
+    return directions
+
+
+def reads_port(lines, port):
+    """Tell whether a module uses a port anywhere but in its declarations"""
+    for tokens in statements(lines)[1:]:
         if tokens and tokens[0] in DECLARATIONS:
             continue
-        for name in set(tokens):
-            uses[name] = uses.get(name, 0) + 1
-    unit_statements = statements(modules[master])
-    outputs = set()
-    for tokens in unit_statements[1:]:
-        if tokens and tokens[0] == "output":
-            outputs.update(token for token in tokens[1:] if re.match(r"[A-Za-z_]", token))
-    for tokens in top_statements[1:]:
-        if len(tokens) > 1 and tokens[1] == instance and tokens[0] == master:
-            pins = connections(tokens)
-            return sorted(pin for pin in outputs
-                          if all(uses.get(name, 0) <= 1 and name not in ports for name in pins.get(pin, [])))
-    raise NetlistError(f"{top} has no instance {instance}")
-
-
-def drop_outputs(lines, dropped):
-    """Take outputs off the header of a module and keep them as wires"""
-    if not dropped:
-        return lines
-    text = "".join(lines)
-    header_end = text.index(";")
-    header = text[:header_end]
-    open_index = header.index("(")
-    names = [name.strip() for name in header[open_index + 1:header.rindex(")")].split(",")]
-    kept = [name for name in names if bare(name) not in dropped]
-    text = header[:open_index + 1] + ", ".join(kept) + ")" + text[header_end:]
-    declaration = re.compile(r"^(\s*)output(\s[^;]*?)(\\\S+\s|[A-Za-z_][\w$]*)(\s*;)", re.M)
-
-    def as_wire(match):
-        if bare(match.group(3)) in dropped:
-            return f"{match.group(1)}wire{match.group(2)}{match.group(3)}{match.group(4)}"
-        return match.group(0)
-
-    return declaration.sub(as_wire, text).splitlines(keepends=True)
+        if port in tokens:
+            return True
+    return False
 
 
 def below(modules, name):
@@ -176,26 +156,116 @@ def rename_module(lines, name):
     return [lines[0][: match.start(1)] + name + lines[0][match.end(1):]] + lines[1:]
 
 
-def cut_unit(modules, order, top, instance, name, dropped):
+def cut_unit(modules, order, top, instance, name):
     """Write the module of one instance, and all that it holds, under the given name"""
     master = unit_master(modules, top, instance)
     wanted = below(modules, master)
-    clashes = [inner for inner in wanted if inner == name and inner != master]
-    if clashes:
+    if name != master and name in modules:
         raise NetlistError(f"module {name} is already in the netlist")
     text = []
     for module in order:
         if module in wanted:
             lines = modules[module]
-            text.extend(drop_outputs(rename_module(lines, name), dropped) if module == master else lines)
+            text.extend(rename_module(lines, name) if module == master else lines)
     print(f"netlist units: {instance} of {top} is module {master}, written as {name} "
           f"with {len(wanted) - 1} modules below it")
     return text
 
 
-def cut_top(modules, top, boxes):
-    """Write the top alone, with the modules of the given instances as boxes"""
+def sourceless_pins(modules, top):
+    """List the unit input pins of the top whose nets have no source
+
+    A net has a source if it is an input of the top, or if an output pin of a
+    cell or an output of a unit drives it, or if an assignment drives it.
+    """
+    top_statements = statements(modules[top])
+    directions = port_directions(modules[top])
+    sources = {name for name, direction in directions.items() if direction == "input"}
+    unit_pins = []
+    for tokens in top_statements[1:]:
+        if not tokens or tokens[0] in DECLARATIONS:
+            continue
+        if tokens[0] == "assign":
+            sources.update(token for token in tokens[1:tokens.index("=")]
+                           if not CONSTANT_OR_MARK.fullmatch(token))
+            continue
+        if len(tokens) < 2:
+            continue
+        master, name = tokens[0], tokens[1]
+        pins = connections(tokens)
+        if master in modules:
+            unit_directions = port_directions(modules[master])
+            for pin, names in pins.items():
+                if unit_directions.get(pin) == "output":
+                    sources.update(names)
+                else:
+                    unit_pins.append((name, master, pin, names))
+        else:
+            for pin, names in pins.items():
+                if pin in CELL_OUTPUTS:
+                    sources.update(names)
+    return [(name, master, pin, names) for name, master, pin, names in unit_pins
+            if names and not any(net in sources for net in names)]
+
+
+def drop_connections(lines, instance, pins):
+    """Take the connections of some pins off one instance"""
+    text = "".join(lines)
+    start = None
+    for match in re.finditer(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+\s|[A-Za-z_][\w$]*)\s*\(", text, re.M):
+        if bare(match.group(2)) == instance and match.group(1) not in KEYWORDS:
+            start = match.start()
+            break
+    if start is None:
+        raise NetlistError(f"no instance {instance}")
+    end = text.index(");", start)
+    body = text[start:end]
+    for pin in pins:
+        body, count = re.subn(r"\s*\.%s\s*\([^()]*\)\s*,?" % re.escape(pin), "", body)
+        if count != 1:
+            raise NetlistError(f"pin {pin} of {instance} is connected {count} times")
+    body = re.sub(r",\s*$", "", body)
+    return (text[:start] + body + text[end:]).splitlines(keepends=True)
+
+
+def drop_box_ports(text, box, pins):
+    """Take ports off the header and the declarations of one box"""
+    match = re.search(r"^module\s+%s\s*\(" % re.escape(box), text, re.M)
+    if not match:
+        raise NetlistError(f"no box {box}")
+    end = text.index("endmodule", match.start())
+    header_end = text.index(";", match.start())
+    names = [name.strip() for name in text[match.end():text.rindex(")", 0, header_end)].split(",")]
+    kept = [name for name in names if bare(name) not in pins]
+    if len(names) - len(kept) != len(pins):
+        raise NetlistError(f"a dropped pin is not a port of box {box}")
+    body = text[header_end:end]
+    for pin in pins:
+        body, count = re.subn(r"^\s*input\b[^;]*?\b%s\s*;\s*\n" % re.escape(pin), "", body, flags=re.M)
+        if count != 1:
+            raise NetlistError(f"input {pin} of box {box} is declared {count} times")
+    return text[:match.end()] + ", ".join(kept) + ")" + body + text[end:]
+
+
+def cut_top(modules, top, boxes, dropped_path):
+    """Write the top alone, with the modules of the given instances as boxes
+
+    A unit input whose net has no source in the top is left out, and listed,
+    if the unit never reads it. The layout leaves such nets when it gives the
+    other loads of a constant their own tie cells.
+    """
     lines = list(modules[top])
+    dropped = []
+    for name, master, pin, names in sourceless_pins(modules, top):
+        if reads_port(modules[master], pin):
+            raise NetlistError(f"input {pin} of {name} has no source in {top}, and {master} reads it")
+        print(f"netlist units: input {pin} of {name} has no source in {top} and is read by nothing in "
+              f"{master}, so it is left out")
+        dropped.append((name, boxes.get(name, master), pin))
+    for name in sorted({name for name, _, _ in dropped}):
+        lines = drop_connections(lines, name, [pin for other, _, pin in dropped if other == name])
+    dropped_path.write_text("".join(f"{name} {box} {pin}\n" for name, box, pin in dropped))
+
     seen = set()
     for index, master, name in instances(lines):
         if master not in modules:
@@ -212,37 +282,62 @@ def cut_top(modules, top, boxes):
     return lines
 
 
+def drop_from_reference(reference, boxes_file, dropped_path):
+    """Take the pins left out of the top's netlist off its reference and boxes"""
+    dropped = [line.split() for line in dropped_path.read_text().splitlines() if line.strip()]
+    if not dropped:
+        return
+    lines = reference.read_text().splitlines(keepends=True)
+    for name in sorted({name for name, _, _ in dropped}):
+        lines = drop_connections(lines, name, [pin for other, _, pin in dropped if other == name])
+    reference.write_text("".join(lines))
+
+    text = boxes_file.read_text()
+    for box in sorted({box for _, box, _ in dropped}):
+        text = drop_box_ports(text, box, {pin for _, other, pin in dropped if other == box})
+    boxes_file.write_text(text)
+    for name, box, pin in dropped:
+        print(f"netlist units: input {pin} of {name} ({box}) left out of the reference")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", type=Path)
+    parser.add_argument("netlist", type=Path, nargs="?")
     parser.add_argument("--top", required=True)
     parser.add_argument("--unit", help="instance of the top whose module is written")
     parser.add_argument("--name", help="name of the written module (the module's own by default)")
-    parser.add_argument("--unread", type=Path,
-                        help="take the unit's outputs that nothing in the top reads off it, and list them here")
     parser.add_argument("--boxes", nargs="+", default=[], metavar="INSTANCE=BOX",
                         help="write the top alone, with these instances as boxes")
-    parser.add_argument("-o", "--output", type=Path, required=True)
+    parser.add_argument("--dropped", type=Path,
+                        help="with --boxes: list the unit inputs left out here; with --reference: read them")
+    parser.add_argument("--reference", type=Path,
+                        help="take the listed inputs off this reference of the top and its boxes file")
+    parser.add_argument("-o", "--output", type=Path)
     arguments = parser.parse_args()
 
     try:
+        if arguments.reference:
+            if not arguments.dropped:
+                raise NetlistError("--reference needs --dropped")
+            drop_from_reference(arguments.reference, Path(f"{arguments.reference}.boxes"), arguments.dropped)
+            return 0
+        if not arguments.netlist:
+            raise NetlistError("give the netlist")
         modules, order = read_modules(arguments.netlist)
         if arguments.top not in modules:
             raise NetlistError(f"{arguments.netlist} has no module {arguments.top}")
+        if not arguments.output:
+            raise NetlistError("give -o")
         if arguments.unit and arguments.boxes:
             raise NetlistError("give either --unit or --boxes")
         if arguments.unit:
             master = unit_master(modules, arguments.top, arguments.unit)
-            dropped = []
-            if arguments.unread:
-                dropped = unread_outputs(modules, arguments.top, arguments.unit, master)
-                arguments.unread.write_text("".join(f"{name}\n" for name in dropped))
-                for name in dropped:
-                    print(f"netlist units: output {name} of {arguments.unit} is read by nothing in {arguments.top}")
-            text = cut_unit(modules, order, arguments.top, arguments.unit, arguments.name or master, set(dropped))
+            text = cut_unit(modules, order, arguments.top, arguments.unit, arguments.name or master)
         elif arguments.boxes:
+            if not arguments.dropped:
+                raise NetlistError("--boxes needs --dropped")
             boxes = dict(pair.split("=", 1) for pair in arguments.boxes)
-            text = cut_top(modules, arguments.top, boxes)
+            text = cut_top(modules, arguments.top, boxes, arguments.dropped)
         else:
             raise NetlistError("give --unit or --boxes")
     except (NetlistError, OSError) as error:
