@@ -213,13 +213,15 @@ PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE_$(2
   $(addprefix -G ,$(call PNR_UNIT_EQ_PARAMETERS_$(2),$(1))) -f $(FILELIST) $(SYNTH_MODELS)
 
 # Netlist of one proof, cut out of the build's netlist
-# The layout removes the logic of unit outputs that nothing in the top reads,
-# so the cutter takes such outputs off the unit, and they are taken off its
-# reference too. The top proof still sees them unread at the unit boxes.
+# The layout gives the loads of a constant their own tie cells, and leaves a
+# net without a source where its only loads are unit inputs that the unit
+# never reads. The cutter leaves such inputs out of the top's netlist and
+# lists them, after it has checked that the unit reads none of them, and they
+# are then taken off the top's reference and boxes too.
 PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ_NETLIST),$(1)) --top $(TOP) \
-  $(if $(filter top,$(2)),--boxes $(foreach unit,$(PNR_UNIT_EQ_UNITS),\
+  $(if $(filter top,$(2)),--dropped $(3)/dropped.txt --boxes $(foreach unit,$(PNR_UNIT_EQ_UNITS),\
     $(call PNR_UNIT_EQ_INSTANCE_$(unit),$(1))=$(call PNR_UNIT_EQ_MODULE_$(unit),$(1))),\
-    --unit $(call PNR_UNIT_EQ_INSTANCE_$(2),$(1)) --name $(call PNR_UNIT_EQ_MODULE_$(2),$(1)) --unread $(3)/unread.txt) \
+    --unit $(call PNR_UNIT_EQ_INSTANCE_$(2),$(1)) --name $(call PNR_UNIT_EQ_MODULE_$(2),$(1))) \
   -o $(3)/eq/in/netlist.v
 
 # Equivalence job of one proof
@@ -268,12 +270,13 @@ $(PNR_UNIT_EQ_PROOF_TARGETS): pnr-unit-proof-%:
 	@$(call PNR_UNIT_EQ_PROOF,$(PNR_UNIT_EQ_STEM_BUILD),$(PNR_UNIT_EQ_STEM_PROOF),$(PNR_UNIT_EQ_STEM_DIR))
 
 PNR_UNIT_EQ_PROOF = \
-	rm -rf $(3) && mkdir -p $(3)/eq/in && touch $(3)/unread.txt; \
+	rm -rf $(3) && mkdir -p $(3)/eq/in; \
 	echo "pnr: $(1) build, $(2) proof, writing the reference of $(call PNR_UNIT_EQ_MODULE_$(2),$(1))"; \
 	$(call PNR_UNIT_EQ_CUT_CMD,$(1),$(2),$(3)) > $(3)/cut.log 2>&1 || { cat $(3)/cut.log >&2; exit 1; }; \
 	cat $(3)/cut.log; \
-	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) $$(sed 's/^/--remove-port /' $(3)/unread.txt) > $(3)/ref.log 2>&1 \
-	  || { tail -20 $(3)/ref.log >&2; exit 1; }; \
+	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log >&2; exit 1; }; \
+	$(if $(filter top,$(2)),$(PNR_UNIT_EQ_CUT) --top $(TOP) --dropped $(3)/dropped.txt --reference $(3)/eq/in/ref.v \
+	  | tee -a $(3)/cut.log;) \
 	cp -r $(PNR_DIR)/$(1)/synth/stages $(3)/eq/in/stages; \
 	$(call PNR_UNIT_EQ_JOB,$(1),$(2)) > $(3)/eq/job.yaml; \
 	echo "pnr: $(1) build, $(2) proof, budget $(call PNR_UNIT_EQ_BUDGET,$(2)) s"; \
