@@ -188,13 +188,14 @@ synth-bp:
 # Layout
 # Both builds are laid out from the same RTL and constraints at the size that
 # pnr/README.rst gives with its reason. Each build is synthesized by its
-# synthesis rule, laid out by the stock flow, proved equal to its RTL, and its
-# netlist runs one top-level test and the reset check.
+# synthesis rule with its units kept as modules, laid out by the stock flow,
+# and its netlist runs one top-level test and the reset check. The routed
+# netlist is then proved equal to the RTL unit by unit.
 PNR_DIR := build/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_PARTITION_BITS_MAX := 12
 PNR_CORES ?= 4
-PNR_STEPS := synth layout figures equivalence gls reset
+PNR_STEPS := synth layout figures gls reset unit-equivalence
 PNR_RESULTS = $(PNR_DIR)/$*/flow/results/asap7/$(TOP)/base
 PNR_TEST_contiguous := smoke
 PNR_TEST_paged := paged_regs
@@ -228,7 +229,7 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 
 # Synthesize at the layout size
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
-	@$(MAKE) synth-netlist-$* SYNTH_DIR=$(PNR_DIR)/$*/synth \
+	@$(MAKE) synth-netlist-$* SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_KEEP_MODULES='$(call PNR_UNIT_EQ_BOXES,$*)' \
 	  SYNTH_PARAMETERS='BUILD=lhj_pkg::$(BUILD_NAME_$*) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)'
 	@cat $(PNR_DIR)/$*/synth/summary.txt
 

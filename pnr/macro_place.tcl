@@ -58,9 +58,12 @@ foreach inst [$block getInsts] {
   }
   incr macro_count
   set name [string map {\\ {}} [$inst getName]]
+
+  # Match the levels of a kept unit as those of a flat netlist
+  set flat_name [string map {/ .} $name]
   set group ""
   foreach entry $macro_groups {
-    if {[string match [lindex $entry 1] $name]} {
+    if {[string match [lindex $entry 1] $flat_name]} {
       set group [lindex $entry 0]
       break
     }

@@ -5,12 +5,15 @@ TOOL_COMMANDS += laypnr eqcheck
 # Layout
 # The stock flow runs with the router in place of openroad, and takes the
 # synthesized netlist in place of its own synthesis. The router's own repair
-# on extracted wires runs after detailed routing.
+# on extracted wires runs after detailed routing. The units are kept as
+# modules, and every step keeps their ports as they are, so that the routed
+# netlist of each unit can be proved alone.
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
   PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_BUILD=$* PNR_SOURCE_DIR=$(CURDIR) \
-  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
+  POST_SYNTH_TCL=$(CURDIR)/tools/keep_modules.tcl POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
 
 # Equivalence reference
 # The reference is written from the RTL at the layout size, with the macros as
@@ -29,12 +32,15 @@ PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) $(addprefix --blackbox ,$(SYNT
 PNR_EQ_BUDGET_S := 3600
 PNR_COMMA := ,
 PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
-PNR_EQ_JOB = printf '%s\n' \
+
+# Write a job from the files read beside each design, the top and the budget
+# Every equivalence job of the project is written by this one command.
+EQ_JOB = printf '%s\n' \
   "input_paths:" \
-  "  - ['in/ref.v']" \
-  "  - ['in/netlist.v']" \
-  "verilog_design1_top: '$(TOP)'" \
-  "verilog_design2_top: '$(TOP)'" \
+  "  - ['in/ref.v'$(1)]" \
+  "  - ['in/netlist.v'$(1)]" \
+  "verilog_design1_top: '$(2)'" \
+  "verilog_design2_top: '$(2)'" \
   "liberty_files: [$(PNR_EQ_LIBS)]" \
   "mode: replace" \
   "golden_x: free" \
@@ -42,8 +48,9 @@ PNR_EQ_JOB = printf '%s\n' \
   "clock: ['clk_i']" \
   "hints: ['in/stages']" \
   "report_json: 'report.json'" \
-  "budget_wall_s: $(PNR_EQ_BUDGET_S)" \
+  "budget_wall_s: $(3)" \
   "threads: $(JOBS)"
+PNR_EQ_JOB = $(call EQ_JOB,,$(TOP),$(PNR_EQ_BUDGET_S))
 PNR_EQ_CMD = cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml 2>&1 | tee eq.log
 
 # Gate-level simulation
