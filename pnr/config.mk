@@ -63,7 +63,7 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/pnr/macro_place.tcl
 export POST_PDN_TCL = $(PNR_SOURCE_DIR)/pnr/pdn_check.tcl
 
-# Floorplan timing
+# Floorplan timing and the logic behind unit outputs
 export PRE_FLOORPLAN_TCL = $(PNR_SOURCE_DIR)/pnr/floorplan_pre.tcl
 
 # Timing repair
