@@ -174,10 +174,11 @@ package lhj_pkg;
     logic              head;
   } addr_req_t;
 
-  // First fill slot from the prefix to fill
+  // First fill slot from the prefix to fill, and whether its head line is held
   typedef struct packed {
     logic [PART_W-1:0] part;
     logic [SLOT_W-1:0] slot;
+    logic              hold;
   } slot_init_t;
 
   // Metadata line write
