@@ -60,13 +60,22 @@ apply. Data is little-endian: byte ``i`` of a beat is ``xDATA[8i+7:8i]``.
 Registers
 ---------
 
-All registers are 32 bits wide at 4-byte aligned offsets. Byte strobes are
-honoured on read-write and write-one-to-clear registers. A write to ``SUBMIT``
-or ``CPL_POP`` acts whatever its data and strobes. Reads of unassigned offsets
-return zero, writes to read-only or unassigned offsets are ignored, and every
-response is OKAY. The AXI4-Lite subordinate accepts the AW and W channels of a
-write in any order and handles one write and one read at a time. AxPROT is
-ignored. The handshake of a write is the later of its AW and W handshakes.
+All registers are 32 bits wide at 4-byte aligned offsets. The AXI4-Lite
+subordinate accepts the AW and W channels of a write in any order and handles
+one write and one read at a time. AxPROT is ignored, and every response is
+OKAY. The handshake of a write is the later of its AW and W handshakes. A write
+to a read-write register, or a write of one to an ``EVENTS`` bit, is applied in
+the cycle after its handshake, and the register shows its new value from the
+second cycle after the handshake. A register read takes its value in the cycle
+after its handshake.
+
+Byte strobes are honoured on read-write and write-one-to-clear registers. A
+write to ``SUBMIT`` or ``CPL_POP`` acts whatever its data and strobes. A write
+to ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` acts whatever its strobes, and
+``PAGE_PUSH_LO`` takes all 32 bits of its data. A read of a write-only register
+(``SUBMIT``, ``CPL_POP``, ``PAGE_PUSH_LO`` or ``PAGE_DISCARD``) returns zero and
+has no effect. Bits not listed in the table read zero. Reads of unassigned
+offsets return zero, and writes to read-only or unassigned offsets are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +111,7 @@ ignored. The handshake of a write is the later of its AW and W handshakes.
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
-     - [5:0] one enable per ``EVENTS`` bit, reset 0, upper bits read zero
+     - [5:0] one enable per ``EVENTS`` bit, reset 0
    * - 0x020
      - ``RING_COUNT``
      - RO
@@ -138,7 +147,7 @@ ignored. The handshake of a write is the later of its AW and W handshakes.
    * - 0x0A4
      - ``PAGE_PUSH_HI``
      - RW
-     - paged build: [15:0] page address bits 47:32 for the next push, reset 0
+     - paged build: [15:0] page address bits 47:32 for every later push, reset 0
    * - 0x0A8
      - ``PAGE_COUNT``
      - RO
@@ -180,14 +189,14 @@ The ``EVENTS`` bits are set by the block and cleared by writing one.
    * - 5
      - paged build: the job waits on a head page whose size differs from the job's page size
 
-Bits 3 and 5 are set in every cycle in which their condition holds, so after
-you clear one it is set again at once while the condition lasts. Bits 3 to 5
-stay zero in the contiguous build, and the registers marked paged build read
-zero there and ignore writes.
+When the block sets an ``EVENTS`` bit in the cycle in which a clear of that bit
+is applied, the bit stays set. Bits 3 and 5 are set in every cycle in which
+their condition holds, so after you clear one it is set again at once while the
+condition lasts. Bits 3 to 5 stay zero in the contiguous build, and the
+registers marked paged build read zero there and ignore writes.
 
 ``irq_o`` is the OR of ``EVENTS & IRQ_ENABLE``. It is registered, so it follows a
-change of either register one cycle later. When the block sets an event bit in
-the same cycle as software clears it, the bit stays set.
+change of either register one cycle later.
 
 Descriptor
 ----------
@@ -272,7 +281,8 @@ and a job already taken runs to its completion.
 The engine takes a descriptor in a cycle in which ``ENABLE`` is set, the ring
 holds a descriptor and the completion queue has room. The job is running, and
 ``STATUS`` bit 0 is set, from the next cycle to the cycle its completion is
-posted. Writing one to ``CONTROL.ABORT`` ends the job that is running in the
+posted. The earliest take of the next descriptor is in the cycle after that
+post. Writing one to ``CONTROL.ABORT`` ends the job that is running in the
 cycle of the write handshake through the same path as an error response. The
 abort is registered before it reaches the read and write managers, so a request
 can still be newly presented in the cycle after the handshake. From the second
@@ -517,14 +527,14 @@ Every header is written as one full 64-byte line.
 A partition takes its first page when its first line is written, and a new page
 when its current page is full. Partitions without tuples take no page. When the
 ring is empty, or its head page has another size, the write that needs the page
-waits, and so does the rest of the job. A waiting write is issued within 32
-cycles of the ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` write handshake that puts a
-usable page at the head. While the head page has another size, ``STATUS`` bit 1
-and ``EVENTS`` bit 5 are set, and you remove the page with ``PAGE_DISCARD``
-after reading it from ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``. Both bits stay
-clear while no job waits for a page. ``PAGE_PUSH_LO`` ignores bits 11 to 3, and
-``PAGE_PUSH_HI`` reads zero in bits 31 to 16. ``PAGE_HEAD_LO`` and
-``PAGE_HEAD_HI`` follow a push or a discard within three cycles of its write
+waits, and so does the rest of the job. The AWVALID of a waiting write is
+asserted within 32 cycles of the ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` write
+handshake that puts a usable page at the head. While the head page has another
+size, ``STATUS`` bit 1 and ``EVENTS`` bit 5 are set, and you remove the page
+with ``PAGE_DISCARD`` after reading it from ``PAGE_HEAD_LO`` and
+``PAGE_HEAD_HI``. Both bits stay clear while no job waits for a page.
+``PAGE_PUSH_LO`` ignores bits 11 to 3. ``PAGE_HEAD_LO`` and ``PAGE_HEAD_HI``
+follow a push or a discard within three cycles of its write
 handshake, and may read zero until then. Pages must not overlap the input
 range, the directory or each other, and a page's last byte must lie below 2^48.
 
@@ -568,11 +578,13 @@ Where requests meet
      - Outcome
    * - a submit whose handshake is one cycle before the cycle in which the engine takes a descriptor from a full ring
      - the submit is dropped, because the ring is still full when the write is handled, and a submit with its handshake in the take cycle or later is accepted
-   * - ``CPL_POP`` acting in the cycle a completion is posted, two cycles after its handshake
-     - both take effect, and the count is unchanged when the queue was not empty
+   * - ``CPL_POP`` acting in the cycle a completion is posted into a queue that is not empty, two cycles after its handshake
+     - both take effect, and the count is unchanged
    * - ``CPL_POP`` on an empty queue
      - no effect
-   * - a W1C write to ``EVENTS`` in the cycle the block sets the same bit
+   * - ``CPL_POP`` acting in the cycle a completion is posted into an empty queue
+     - the pop has no effect, and the posted record is the head
+   * - a W1C write to ``EVENTS`` acting in the cycle the block sets the same bit, one cycle after its handshake
      - the bit stays set
    * - an AXI4-Lite read and write in the same cycle
      - both proceed, and the order is free, so a read of the register being written returns its old or its new value
@@ -601,7 +613,7 @@ Where requests meet
    * - ``ENABLE`` cleared in the cycle the engine takes a descriptor, or in the cycle before it
      - the descriptor is taken and its job runs to completion, and no further descriptor is taken
    * - paged build: ``ABORT`` while the job waits for a page
-     - the waiting write is never issued, ``STATUS`` bit 1 and ``EVENTS`` bit 5 stop being set, and ``ABORTED`` is posted
+     - the AWVALID of the waiting write is never asserted, ``STATUS`` bit 1 and ``EVENTS`` bit 5 stop being set, and ``ABORTED`` is posted
    * - paged build: an abort within 32 cycles after the handshake of a ``PAGE_PUSH_LO`` or ``PAGE_DISCARD`` that puts a usable page at the head of the ring while the job waits
      - the order is free, so the job may have taken that page, possibly without writing it, and ``PAGE_COUNT`` after the completion tells you whether it did
    * - ``ABORT`` while the job is already ending after an error response
