@@ -382,8 +382,8 @@ A range that ends exactly at 2^48 is legal, and an empty range never fails. A
 job that passes validation with ``N = 0`` or ``M = 0`` reads and writes nothing
 and completes with status OK, zero results and zero rounds. The sources, the
 output range and the overflow area must not overlap. If they do, the job still
-completes, the contents of the output range and the overflow area are undefined,
-and no byte outside them is written.
+completes, with any status and result count. The contents of the output range
+and the overflow area are then undefined, and no byte outside them is written.
 
 Completion
 ----------
@@ -400,7 +400,7 @@ When a job ends, one record is placed in the 64-entry completion queue:
    * - status
      - 0x00 ``OK``, a validation code, 0x10 ``READ_ERROR``, 0x11 ``WRITE_ERROR``, 0x12 ``ABORTED``, 0x13 ``CHAIN_ERROR`` or 0x14 ``OUTPUT_FULL``
    * - rounds
-     - the number of rounds the job started, zero for a validation failure or an empty side. A round counts as started when its build phase starts, so a job aborted in its fetch, its validation or a sweep before its first round reports zero
+     - the number of rounds the job started, zero for a validation failure or an empty side. A round counts as started when its build phase starts, so a job aborted in its fetch, its validation or a sweep before its first round reports zero. A job aborted as a round starts reports the number of rounds whose build source it began to read, or one more
    * - result count
      - the number of records for ``OK`` and ``OUTPUT_FULL``, zero otherwise
 
@@ -549,8 +549,8 @@ Where requests meet
      - Outcome
    * - a submit whose handshake is one cycle before the cycle in which the engine takes a descriptor from a full ring
      - the submit is dropped, and a submit with its handshake in the take cycle or later is accepted
-   * - ``CPL_POP`` acting in the cycle a completion is posted, two cycles after its handshake
-     - both take effect, and the count is unchanged when the queue was not empty
+   * - ``CPL_POP`` acting in the cycle a completion is posted into a queue that is not empty, two cycles after its handshake
+     - both take effect, and the count is unchanged
    * - ``CPL_POP`` on an empty queue
      - no effect
    * - ``CPL_POP`` acting in the cycle a completion is posted into an empty queue
