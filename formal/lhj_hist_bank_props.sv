@@ -13,20 +13,22 @@ module lhj_hist_bank_props
     input logic rst_ni,
     input logic clear_i,
 
-    input logic                rmw_valid_i,
-    input logic [   ROW_W-1:0] rmw_row_i,
-    input logic [AMOUNT_W-1:0] rmw_amount_i,
-    input logic                rmw_write_i,
-    input logic                rmw_valid_o,
-    input logic [   LEN_W-1:0] rmw_base_o,
-    input logic                busy_o,
+    input logic                         rmw_valid_i,
+    input logic          [   ROW_W-1:0] rmw_row_i,
+    input logic          [AMOUNT_W-1:0] rmw_amount_i,
+    input logic                         rmw_write_i,
+    input logic                         rmw_bound_i,
+    input logic                         rmw_valid_o,
+    input cursor_entry_t                rmw_base_o,
+    input logic          [AMOUNT_W-1:0] rmw_take_o,
+    input logic                         busy_o,
 
-    input logic             read_i,
-    input logic [ROW_W-1:0] raddr_i,
-    input logic [LEN_W-1:0] rdata_o,
-    input logic             write_i,
-    input logic [ROW_W-1:0] waddr_i,
-    input logic [LEN_W-1:0] wdata_i
+    input logic                      read_i,
+    input logic          [ROW_W-1:0] raddr_i,
+    input cursor_entry_t             rdata_o,
+    input logic                      write_i,
+    input logic          [ROW_W-1:0] waddr_i,
+    input cursor_entry_t             wdata_i
 );
 
   localparam int unsigned STAGES = 2;
@@ -36,11 +38,13 @@ module lhj_hist_bank_props
   logic [STAGES-1:0][ROW_W-1:0] stage_row_q;
   logic [STAGES-1:0][AMOUNT_W-1:0] stage_amount_q;
   logic [STAGES-1:0] stage_write_q;
+  logic [STAGES-1:0] stage_bound_q;
   logic [STAGES-1:0] read_valid_q;
-  logic [STAGES-1:0][LEN_W-1:0] read_expected_q;
+  cursor_entry_t [STAGES-1:0] read_expected_q;
   logic [STAGES-1:0] read_known_q;
   logic known_q;
-  logic [LEN_W-1:0] count_q;
+  cursor_entry_t entry_q;
+  logic [LEN_W-1:0] take;
   logic rmw_watched;
   logic rmw_in_flight;
 
@@ -75,22 +79,30 @@ module lhj_hist_bank_props
     stage_row_q <= {stage_row_q[0], rmw_row_i};
     stage_amount_q <= {stage_amount_q[0], rmw_amount_i};
     stage_write_q <= {stage_write_q[0], rmw_write_i};
+    stage_bound_q <= {stage_bound_q[0], rmw_bound_i};
   end
 
   assign rmw_watched   = stage_valid_q[1] && (stage_row_q[1] == watched_row);
   assign rmw_in_flight = rmw_valid_i || stage_valid_q[0] || (stage_valid_q[1] && stage_write_q[1]);
 
-  // Count the watched row in request order
-  // A plain write sets the count, and the row is known from the first one on.
+  // Clip a bounded amount to the room of the watched row
+  always_comb begin
+    take = LEN_W'(stage_amount_q[1]);
+    if (stage_bound_q[1] && entry_q.room < take) take = entry_q.room;
+  end
+
+  // Follow the watched row in request order
+  // A plain write sets the entry, and the row is known from the first one on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       known_q <= 1'b0;
-      count_q <= '0;
+      entry_q <= '0;
     end else if (write_i && (waddr_i == watched_row)) begin
       known_q <= 1'b1;
-      count_q <= wdata_i;
+      entry_q <= wdata_i;
     end else if (rmw_watched && stage_write_q[1]) begin
-      count_q <= count_q + LEN_W'(stage_amount_q[1]);
+      entry_q.cursor <= entry_q.cursor + take;
+      if (stage_bound_q[1]) entry_q.room <= entry_q.room - take;
     end
   end
 
@@ -104,7 +116,7 @@ module lhj_hist_bank_props
   end
 
   always_ff @(posedge clk_i) begin
-    read_expected_q <= {read_expected_q[0], count_q};
+    read_expected_q <= {read_expected_q[0], entry_q};
     read_known_q <= {read_known_q[0], known_q};
   end
 
@@ -128,7 +140,8 @@ module lhj_hist_bank_props
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       HistBankValid_A : assert (rmw_valid_o == stage_valid_q[1]);
-      HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == count_q);
+      HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == entry_q);
+      HistBankTake_A : assert (!(rmw_watched && known_q) || LEN_W'(rmw_take_o) == take);
       HistBankRead_A :
       assert (!(read_valid_q[1] && read_known_q[1]) || rdata_o == read_expected_q[1]);
       HistBankBusy_A : assert (busy_o == (stage_valid_q != '0));
@@ -138,7 +151,8 @@ module lhj_hist_bank_props
   `LHJ_ASSERT(HistBankEnvOneReader_M, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(HistBankEnvWriteAlone_M, write_i |-> !rmw_in_flight)
   `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[1])
-  `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == count_q)
+  `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == entry_q)
+  `LHJ_ASSERT(HistBankTake_A, rmw_watched && known_q |-> LEN_W'(rmw_take_o) == take)
   `LHJ_ASSERT(HistBankRead_A, read_valid_q[1] && read_known_q[1] |-> rdata_o == read_expected_q[1])
   `LHJ_ASSERT(HistBankBusy_A, busy_o == (stage_valid_q != '0))
 `endif
@@ -159,18 +173,19 @@ module lhj_hist_bank_formal
     parameter int unsigned AMOUNT_W = 4,
     localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                clear_i,
-    input logic                rmw_valid_i,
-    input logic [   ROW_W-1:0] rmw_row_i,
-    input logic [AMOUNT_W-1:0] rmw_amount_i,
-    input logic                rmw_write_i,
-    input logic                read_i,
-    input logic [   ROW_W-1:0] raddr_i,
-    input logic                write_i,
-    input logic [   ROW_W-1:0] waddr_i,
-    input logic [   LEN_W-1:0] wdata_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         clear_i,
+    input logic                         rmw_valid_i,
+    input logic          [   ROW_W-1:0] rmw_row_i,
+    input logic          [AMOUNT_W-1:0] rmw_amount_i,
+    input logic                         rmw_write_i,
+    input logic                         rmw_bound_i,
+    input logic                         read_i,
+    input logic          [   ROW_W-1:0] raddr_i,
+    input logic                         write_i,
+    input logic          [   ROW_W-1:0] waddr_i,
+    input cursor_entry_t                wdata_i
 );
 
   lhj_hist_bank #(
@@ -184,8 +199,10 @@ module lhj_hist_bank_formal
       .rmw_row_i   (rmw_row_i),
       .rmw_amount_i(rmw_amount_i),
       .rmw_write_i (rmw_write_i),
+      .rmw_bound_i (rmw_bound_i),
       .rmw_valid_o (),
       .rmw_base_o  (),
+      .rmw_take_o  (),
       .busy_o      (),
       .read_i      (read_i),
       .raddr_i     (raddr_i),

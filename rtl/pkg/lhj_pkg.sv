@@ -181,6 +181,13 @@ package lhj_pkg;
     logic              hold;
   } slot_init_t;
 
+  // Counter bank entry of the contiguous build
+  // The cursor plus the room is the end of the partition's range in the count pass.
+  typedef struct packed {
+    logic [LEN_W-1:0] room;
+    logic [LEN_W-1:0] cursor;
+  } cursor_entry_t;
+
   // Metadata line write
   typedef struct packed {
     logic [ADDR_W-1:0]     addr;

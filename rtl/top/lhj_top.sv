@@ -135,6 +135,7 @@ module lhj_top
   logic addr_rsp_valid;
   logic addr_rsp_ready;
   logic [ADDR_W-1:0] addr_rsp;
+  logic [SLOTS-1:0] addr_rsp_keep;
   logic offset_req_valid;
   logic offset_req_ready;
   logic [PART_W-1:0] offset_req_part;
@@ -314,6 +315,7 @@ module lhj_top
       .addr_rsp_valid_o (addr_rsp_valid),
       .addr_rsp_ready_i (addr_rsp_ready),
       .addr_rsp_o       (addr_rsp),
+      .addr_rsp_keep_o  (addr_rsp_keep),
       .meta_req_valid_i (offset_req_valid),
       .meta_req_ready_o (offset_req_ready),
       .meta_req_part_i  (offset_req_part),

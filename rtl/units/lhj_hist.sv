@@ -46,6 +46,7 @@ module lhj_hist
     output logic                   addr_rsp_valid_o,
     input  logic                   addr_rsp_ready_i,
     output logic      [ADDR_W-1:0] addr_rsp_o,
+    output logic      [ SLOTS-1:0] addr_rsp_keep_o,
 
     // End offsets for meta
     input  logic              meta_req_valid_i,
@@ -94,40 +95,42 @@ module lhj_hist
     localparam int unsigned ROW_W = $clog2(ROWS);
     localparam int unsigned AMOUNT_W = 4;
 
-    logic                              addr_enable;
-    logic [  PART_W-1:0]               last_part;
+    logic                                       addr_enable;
+    logic          [  PART_W-1:0]               last_part;
 
     // Clear walk
-    logic                              clearing_q;
-    logic [   ROW_W-1:0]               clear_row_q;
+    logic                                       clearing_q;
+    logic          [   ROW_W-1:0]               clear_row_q;
 
     // Units
-    logic [   BANKS-1:0]               increment_valid;
-    logic [   BANKS-1:0][   ROW_W-1:0] increment_row;
-    logic [   BANKS-1:0][AMOUNT_W-1:0] increment_amount;
-    logic                              count_idle;
-    logic                              prefix_read;
-    logic [  PART_W-1:0]               prefix_read_part;
-    logic                              prefix_write;
-    logic [  PART_W-1:0]               prefix_write_part;
-    logic [   LEN_W-1:0]               prefix_start;
-    logic                              prefix_idle;
-    logic                              cursor_valid;
-    logic [  PART_W-1:0]               cursor_part;
-    logic [AMOUNT_W-1:0]               cursor_amount;
-    logic                              cursor_write;
-    logic                              cursor_idle;
+    logic          [   BANKS-1:0]               increment_valid;
+    logic          [   BANKS-1:0][   ROW_W-1:0] increment_row;
+    logic          [   BANKS-1:0][AMOUNT_W-1:0] increment_amount;
+    logic                                       count_idle;
+    logic                                       prefix_read;
+    logic          [  PART_W-1:0]               prefix_read_part;
+    logic                                       prefix_write;
+    logic          [  PART_W-1:0]               prefix_write_part;
+    cursor_entry_t                              prefix_entry;
+    logic                                       prefix_idle;
+    logic                                       cursor_valid;
+    logic          [  PART_W-1:0]               cursor_part;
+    logic          [AMOUNT_W-1:0]               cursor_amount;
+    logic                                       cursor_write;
+    logic                                       cursor_idle;
 
     // Banks
-    logic [  BANK_W-1:0]               cursor_bank;
-    logic [  BANK_W-1:0]               prefix_read_bank;
-    logic [  BANK_W-1:0]               prefix_write_bank;
-    logic [   BANKS-1:0]               cursor_hit;
-    logic [   BANKS-1:0]               bank_busy;
-    logic [   BANKS-1:0]               bank_rmw_valid;
-    logic [   BANKS-1:0]               bank_base_valid;
-    logic [   BANKS-1:0][   LEN_W-1:0] bank_base;
-    logic [   BANKS-1:0][   LEN_W-1:0] bank_rdata;
+    logic          [  BANK_W-1:0]               cursor_bank;
+    logic          [  BANK_W-1:0]               prefix_read_bank;
+    logic          [  BANK_W-1:0]               prefix_write_bank;
+    logic          [   BANKS-1:0]               cursor_hit;
+    logic          [   BANKS-1:0]               bank_busy;
+    logic          [   BANKS-1:0]               bank_rmw_valid;
+    logic          [   BANKS-1:0]               bank_base_valid;
+    cursor_entry_t [   BANKS-1:0]               bank_base;
+    logic          [   BANKS-1:0][AMOUNT_W-1:0] bank_take;
+    cursor_entry_t [   BANKS-1:0]               bank_rdata;
+    logic          [   BANKS-1:0][   LEN_W-1:0] bank_count;
 
     assign addr_enable = phase_i inside {PHASE_SCATTER, PHASE_DRAIN, PHASE_SETTLE};
     assign last_part   = ~(PART_W'('1) << cfg_i.part_bits);
@@ -189,10 +192,10 @@ module lhj_hist
         .tuple_size_i     (cfg_i.tuple_size),
         .read_o           (prefix_read),
         .read_part_o      (prefix_read_part),
-        .count_i          (bank_rdata),
+        .count_i          (bank_count),
         .write_o          (prefix_write),
         .write_part_o     (prefix_write_part),
-        .write_start_o    (prefix_start),
+        .write_entry_o    (prefix_entry),
         .slot_init_valid_o(slot_init_valid_o),
         .slot_init_ready_i(slot_init_ready_i),
         .slot_init_o      (slot_init_o),
@@ -218,6 +221,7 @@ module lhj_hist
         .addr_rsp_valid_o (addr_rsp_valid_o),
         .addr_rsp_ready_i (addr_rsp_ready_i),
         .addr_rsp_o       (addr_rsp_o),
+        .addr_rsp_keep_o  (addr_rsp_keep_o),
         .meta_req_valid_i (meta_req_valid_i),
         .meta_req_ready_o (meta_req_ready_o),
         .meta_req_part_i  (meta_req_part_i),
@@ -230,6 +234,7 @@ module lhj_hist
         .rmw_amount_o     (cursor_amount),
         .rmw_write_o      (cursor_write),
         .base_i           (bank_base),
+        .take_i           (bank_take),
         .idle_o           (cursor_idle)
     );
 
@@ -245,6 +250,7 @@ module lhj_hist
       assign prefix_read_hit = prefix_read && (prefix_read_bank == BANK_W'(bank));
       assign prefix_write_hit = prefix_write && (prefix_write_bank == BANK_W'(bank));
       assign bank_rmw_valid[bank] = increment_valid[bank] || cursor_hit[bank];
+      assign bank_count[bank] = bank_rdata[bank].cursor;
 
       lhj_hist_bank #(
           .ROWS    (ROWS),
@@ -257,15 +263,17 @@ module lhj_hist
           .rmw_row_i(increment_valid[bank] ? increment_row[bank] : ROW_W'(cursor_part >> BANK_W)),
           .rmw_amount_i(increment_valid[bank] ? increment_amount[bank] : cursor_amount),
           .rmw_write_i(increment_valid[bank] || cursor_write),
+          .rmw_bound_i(!increment_valid[bank]),
           .rmw_valid_o(bank_base_valid[bank]),
           .rmw_base_o(bank_base[bank]),
+          .rmw_take_o(bank_take[bank]),
           .busy_o(bank_busy[bank]),
           .read_i(prefix_read_hit),
           .raddr_i(ROW_W'(prefix_read_part >> BANK_W)),
           .rdata_o(bank_rdata[bank]),
           .write_i(clearing_q || prefix_write_hit),
           .waddr_i(clearing_q ? clear_row_q : ROW_W'(prefix_write_part >> BANK_W)),
-          .wdata_i(clearing_q ? '0 : prefix_start)
+          .wdata_i(clearing_q ? '0 : prefix_entry)
       );
     end
 
@@ -379,6 +387,9 @@ module lhj_hist
         .mismatch_o       (page_mismatch_o),
         .idle_o           (page_idle)
     );
+
+    // Keep every slot of a page line
+    assign addr_rsp_keep_o = '1;
 
     // Tie off the counting pass, the prefix and the end offsets
     assign count_done_o = 1'b0;

@@ -14,49 +14,59 @@ module lhj_hist_bank
     input logic clear_i,
 
     // Read-modify-write, base value two cycles after the request
-    input  logic                rmw_valid_i,
-    input  logic [   ROW_W-1:0] rmw_row_i,
-    input  logic [AMOUNT_W-1:0] rmw_amount_i,
-    input  logic                rmw_write_i,
-    output logic                rmw_valid_o,
-    output logic [   LEN_W-1:0] rmw_base_o,
-    output logic                busy_o,
+    input  logic                         rmw_valid_i,
+    input  logic          [   ROW_W-1:0] rmw_row_i,
+    input  logic          [AMOUNT_W-1:0] rmw_amount_i,
+    input  logic                         rmw_write_i,
+    input  logic                         rmw_bound_i,
+    output logic                         rmw_valid_o,
+    output cursor_entry_t                rmw_base_o,
+    output logic          [AMOUNT_W-1:0] rmw_take_o,
+    output logic                         busy_o,
 
     // Plain access
-    input  logic             read_i,
-    input  logic [ROW_W-1:0] raddr_i,
-    output logic [LEN_W-1:0] rdata_o,
-    input  logic             write_i,
-    input  logic [ROW_W-1:0] waddr_i,
-    input  logic [LEN_W-1:0] wdata_i
+    input  logic                      read_i,
+    input  logic          [ROW_W-1:0] raddr_i,
+    output cursor_entry_t             rdata_o,
+    input  logic                      write_i,
+    input  logic          [ROW_W-1:0] waddr_i,
+    input  cursor_entry_t             wdata_i
 );
 
+  localparam int unsigned ENTRY_W = $bits(cursor_entry_t);
+
   // Request stages
-  logic                s1_valid_q;
-  logic [   ROW_W-1:0] s1_row_q;
-  logic [AMOUNT_W-1:0] s1_amount_q;
-  logic                s1_write_q;
-  logic                s2_valid_q;
-  logic [   ROW_W-1:0] s2_row_q;
-  logic [AMOUNT_W-1:0] s2_amount_q;
-  logic                s2_write_q;
-  logic                s2_near_q;
-  logic                s2_far_q;
+  logic                         s1_valid_q;
+  logic          [   ROW_W-1:0] s1_row_q;
+  logic          [AMOUNT_W-1:0] s1_amount_q;
+  logic                         s1_write_q;
+  logic                         s1_bound_q;
+  logic                         s2_valid_q;
+  logic          [   ROW_W-1:0] s2_row_q;
+  logic          [AMOUNT_W-1:0] s2_amount_q;
+  logic                         s2_write_q;
+  logic                         s2_bound_q;
+  logic                         s2_near_q;
+  logic                         s2_far_q;
 
   // Writes of the last two cycles
-  logic                near_valid_q;
-  logic [   ROW_W-1:0] near_row_q;
-  logic [   LEN_W-1:0] near_value_q;
-  logic [   LEN_W-1:0] far_value_q;
+  logic                         near_valid_q;
+  logic          [   ROW_W-1:0] near_row_q;
+  cursor_entry_t                near_value_q;
+  cursor_entry_t                far_value_q;
 
-  logic [   LEN_W-1:0] ram_rdata;
-  logic [   LEN_W-1:0] base;
-  logic [     LEN_W:0] sum;
-  logic                rmw_write;
-  logic                ram_read;
-  logic                ram_write;
-  logic [   ROW_W-1:0] ram_waddr;
-  logic [   LEN_W-1:0] ram_wdata;
+  cursor_entry_t                ram_rdata;
+  cursor_entry_t                base;
+  logic                         short_room;
+  logic          [AMOUNT_W-1:0] take;
+  logic          [     LEN_W:0] sum;
+  logic          [     LEN_W:0] room_left;
+  cursor_entry_t                next;
+  logic                         rmw_write;
+  logic                         ram_read;
+  logic                         ram_write;
+  logic          [   ROW_W-1:0] ram_waddr;
+  cursor_entry_t                ram_wdata;
 
   // Advance the request stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,17 +91,19 @@ module lhj_hist_bank
     s1_row_q <= rmw_row_i;
     s1_amount_q <= rmw_amount_i;
     s1_write_q <= rmw_write_i;
+    s1_bound_q <= rmw_bound_i;
     s2_row_q <= s1_row_q;
     s2_amount_q <= s1_amount_q;
     s2_write_q <= s1_write_q;
+    s2_bound_q <= s1_bound_q;
     s2_near_q <= rmw_write && (s1_row_q == s2_row_q);
     s2_far_q <= near_valid_q && (s1_row_q == near_row_q);
     near_row_q <= s2_row_q;
-    near_value_q <= sum[LEN_W-1:0];
+    near_value_q <= next;
     far_value_q <= near_value_q;
   end
 
-  // Add to the newest value of the row
+  // Take the newest value of the row
   always_comb begin
     if (s2_near_q) begin
       base = near_value_q;
@@ -100,12 +112,25 @@ module lhj_hist_bank
     end else begin
       base = ram_rdata;
     end
-    sum = {1'b0, base} + (LEN_W + 1)'(s2_amount_q);
   end
+
+  // Clip a bounded amount to the room
+  // The amount is narrow, so the room only needs its upper bits zero and its low bits below the
+  // amount, and the two adds below start without a wide compare in front of them.
+  assign short_room = (base.room[LEN_W-1:AMOUNT_W] == '0)
+      && (base.room[AMOUNT_W-1:0] < s2_amount_q);
+  assign take = (s2_bound_q && short_room) ? base.room[AMOUNT_W-1:0] : s2_amount_q;
+
+  // Advance the cursor and spend the room
+  assign sum = {1'b0, base.cursor} + (LEN_W + 1)'(take);
+  assign room_left = {1'b0, base.room} - (LEN_W + 1)'(s2_bound_q ? take : '0);
+  assign next.cursor = sum[LEN_W-1:0];
+  assign next.room = room_left[LEN_W-1:0];
 
   assign rmw_write = s2_valid_q && s2_write_q;
   assign rmw_valid_o = s2_valid_q;
   assign rmw_base_o = base;
+  assign rmw_take_o = take;
   assign busy_o = s1_valid_q || s2_valid_q;
   assign rdata_o = ram_rdata;
 
@@ -113,10 +138,10 @@ module lhj_hist_bank
   assign ram_read = rmw_valid_i || read_i;
   assign ram_write = rmw_write || write_i;
   assign ram_waddr = rmw_write ? s2_row_q : waddr_i;
-  assign ram_wdata = rmw_write ? sum[LEN_W-1:0] : wdata_i;
+  assign ram_wdata = rmw_write ? next : wdata_i;
 
   lhj_ram_1r1w #(
-      .WIDTH(LEN_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(ROWS)
   ) u_ram (
       .clk_i  (clk_i),
@@ -133,7 +158,12 @@ module lhj_hist_bank
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
   `LHJ_ASSERT(CountNoWrap_A, rmw_write |-> !sum[LEN_W])
-  `LHJ_ASSERT_KNOWN(RmwKnown_A, rmw_valid_i, {rmw_row_i, rmw_amount_i, rmw_write_i})
+  `LHJ_ASSERT(TakeWithinAmount_A, s2_valid_q |-> take <= s2_amount_q)
+  `LHJ_ASSERT(RoomNoWrap_A, rmw_write |-> !room_left[LEN_W])
+  `LHJ_ASSERT(
+      CursorWithinLimit_A,
+      rmw_write && s2_bound_q |-> (LEN_W + 1)'(next.cursor) + (LEN_W + 1)'(next.room) == (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(base.room))
+  `LHJ_ASSERT_KNOWN(RmwKnown_A, rmw_valid_i, {rmw_row_i, rmw_amount_i, rmw_write_i, rmw_bound_i})
   `LHJ_ASSERT_KNOWN(BaseKnown_A, rmw_write, base)
 
 endmodule

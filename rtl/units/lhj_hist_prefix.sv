@@ -16,13 +16,13 @@ module lhj_hist_prefix
     input logic        [PART_W-1:0] last_part_i,
     input tuple_size_e              tuple_size_i,
 
-    // Counter reads and start offset writes
-    output logic                         read_o,
-    output logic [PART_W-1:0]            read_part_o,
-    input  logic [ BANKS-1:0][LEN_W-1:0] count_i,
-    output logic                         write_o,
-    output logic [PART_W-1:0]            write_part_o,
-    output logic [ LEN_W-1:0]            write_start_o,
+    // Counter reads and cursor writes
+    output logic                                  read_o,
+    output logic          [PART_W-1:0]            read_part_o,
+    input  logic          [ BANKS-1:0][LEN_W-1:0] count_i,
+    output logic                                  write_o,
+    output logic          [PART_W-1:0]            write_part_o,
+    output cursor_entry_t                         write_entry_o,
 
     // First slots to fill
     output logic       slot_init_valid_o,
@@ -62,6 +62,7 @@ module lhj_hist_prefix
   logic       [       SLOT_W-1:0] line_mask;
   logic       [        LEN_W-1:0] head_end;
   logic       [        LEN_W-1:0] cursor_start;
+  logic       [        LEN_W-1:0] room;
   logic       [OUTSTANDING_W-1:0] queue_count;
   slot_init_t                     slot_init;
   logic                           slot_room;
@@ -161,8 +162,15 @@ module lhj_hist_prefix
   assign line_mask = SLOT_W'((SLOTS >> lanes_log2_q) - 1);
   assign head_end = (start_q | LEN_W'(line_mask)) + 1'b1;
   assign cursor_start = head_held ? head_end : start_q;
+
+  // Leave the room up to the end of the partition
+  // The head tuples are taken from the count rather than the start from the end, so that the
+  // subtract does not wait for the start offset add.
+  assign room = head_held ? count_q - LEN_W'(head_tuples) : count_q;
+
   assign slot_init.part = s3_part_q;
   assign slot_init.slot = slot;
+  assign slot_init.hold = head_held;
 
   // Queue first slots for fill
   lhj_fifo #(
@@ -185,7 +193,8 @@ module lhj_hist_prefix
   assign read_part_o = next_part_q;
   assign write_o = s3_valid_q;
   assign write_part_o = s3_part_q;
-  assign write_start_o = cursor_start;
+  assign write_entry_o.room = room;
+  assign write_entry_o.cursor = cursor_start;
   assign done_o = done_q;
   assign idle_o = !walk_q && (outstanding_q == '0) && !done_q;
 
@@ -208,6 +217,8 @@ module lhj_hist_prefix
               s3_valid_q && head_held |-> head_end == start_q + LEN_W'(head_tuples))
   `LHJ_ASSERT(HeldCursorInPartition_A,
               s3_valid_q && head_held |-> cursor_start <= next_start[LEN_W-1:0])
+  `LHJ_ASSERT(RoomEndsAtLimit_A,
+              s3_valid_q |-> (LEN_W + 1)'(cursor_start) + (LEN_W + 1)'(room) == next_start)
   `LHJ_ASSERT(HeadWholeTuples_A,
               s3_valid_q && head_held |-> (head_tuples << lanes_log2_q) == head_slots)
 
