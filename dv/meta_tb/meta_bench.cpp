@@ -17,7 +17,7 @@ namespace {
 
 constexpr unsigned kOffsetEntries = 16;
 constexpr unsigned kDirectoryEntries = 4;
-constexpr unsigned kHistLatency = 5;
+constexpr unsigned kHistLatency = 6;
 constexpr unsigned kHistDepth = 8;
 constexpr unsigned kStateLatency = 3;
 constexpr unsigned kStateDepth = 4;
