@@ -125,7 +125,10 @@ two-entry queue in hist.
 
 First slots (``slot_init_t``, hist to fill). One per partition, in partition
 order, in ``PHASE_PREFIX``. The slot is ``(start * tuple_size / 8) % 8`` where
-``start`` is the partition's start offset in tuples.
+``start`` is the partition's start offset in tuples. ``hold`` is set when the
+prefix starts the partition's cursor at its first full line, which it does when
+the slot is nonzero, the partition owns two or more buffers and its count
+reaches the end of the head line.
 
 Lines (``line_t``, fill to flush). A line of one partition with slots
 ``first_slot`` to ``last_slot`` valid. The full lines of one partition arrive in
@@ -144,20 +147,32 @@ has ``head`` clear, including a first line that never completes, which is
 emitted in the drain as the partition's partial line. With one buffer per
 partition no head is held, and a head line is sent when it completes.
 
-Line addresses (``addr_req_t`` and ``addr_rsp``, flush and hist). For each line,
-in line order, flush sends the partition and the number of tuples in the line,
-and hist answers in request order with the line's byte address,
-``out_addr + cursor * tuple_size`` rounded down to 64 bytes, and adds the tuples
-to the cursor. The prefix starts the cursor of a partition whose head will be
-held at its first full line, which is the start offset plus the tuples of the
-head line. A held head line does not use its own cursor. Its address is
-``out_addr + end[p-1] * tuple_size`` rounded down to 64 bytes, where ``end[p-1]``
-is the cursor of the partition before it, which is final by then because every
-line of that partition has been requested.
+Line addresses (``addr_req_t``, ``addr_rsp`` and ``addr_rsp_keep``, flush and
+hist). For each line, in line order, flush sends the partition and the number
+of tuples in the line, and hist answers in request order with the line's byte
+address, ``out_addr + cursor * tuple_size`` rounded down to 64 bytes, and a keep
+mask of the 8-byte slots of that line that flush may write. Beside the cursor,
+hist holds the room of each partition, the tuples left between the cursor and
+the end of the partition's range in the count pass. A line takes
+``min(tuples, room)`` tuples, which are added to the cursor and taken from the
+room, and its keep mask covers the slots of the taken tuples from the slot of
+the cursor. When both passes read the same tuples, the room never runs short
+and the mask is exactly the line's valid slots. When they do not, because the
+output range overlaps the input, the cursor stops at the end of the range and
+the lines beyond it get an empty mask, so no partition writes outside its own
+range.
+
+The prefix starts the cursor of a partition whose head will be held at its
+first full line, which is the start offset plus the tuples of the head line. A
+held head line does not use its own cursor. Its address is
+``out_addr + start[p] * tuple_size`` rounded down to 64 bytes, where
+``start[p]`` is the cursor plus the room of partition p - 1, and its keep mask
+runs from the slot of ``start[p]`` to slot 7.
 
 End offsets (meta and hist). Meta asks for partitions in order and hist answers
 in request order with the cursor, which is the end offset in tuples once every
-line has its address.
+line has its address. Because the cursor stays within its partition's range,
+the end offsets never fall from one partition to the next.
 
 Metadata writes (``meta_wr_t``, meta to flush). A 64-byte aligned line with a
 byte strobe. Flush writes it like a data line.
@@ -196,13 +211,27 @@ and mask are held in registers that follow the job configuration one cycle
 late, which is safe because a pass starts several cycles after the
 configuration is loaded.
 
-``lhj_hist`` keeps 2^PARTITION_BITS_MAX 32-bit counters in eight 1R1W banks,
-with partition p in row ``p / 8`` of the same bank as its fill buffers (see the
-fill paragraph below). It counts tuple starts in
+``lhj_hist`` keeps 2^PARTITION_BITS_MAX entries in eight 1R1W banks, with
+partition p in row ``p / 8`` of the same bank as its fill buffers (see the fill
+paragraph below). An entry (``cursor_entry_t``) holds two 32-bit fields, the
+cursor and the room. The unit counts tuple starts in the cursor field in
 ``PHASE_HIST``, builds the exclusive prefix sum in place in ``PHASE_PREFIX``,
-one partition per cycle, and serves line addresses and end offsets from the same
-table afterwards. The counters, the prefix and the cursors are built only in the
-contiguous build.
+one partition per cycle, writing the start cursor and the room up to the
+partition's end, and serves line addresses and end offsets from the same table
+afterwards. At 4,096 partitions a bank is 512 rows of 64 bits in four
+``fakeregfile_128x64``, 32 macros in all. The counters, the prefix and the
+cursors are built only in the contiguous build.
+
+A bank returns the entry of a lookup two cycles after the request, with the
+updates of the two cycles before forwarded. It compares the room with the
+line's tuples, which takes a zero test of the upper bits of the room and a 4-bit
+compare, and then adds the take to the cursor and subtracts it from the room in
+parallel. The cursor stage
+registers the entry, adds the cursor and the room for a held head in the next
+cycle, and scales the offset to lines and adds the output address in two
+halves in the two cycles after that. A response therefore leaves the
+eight-entry response queue six cycles after its request, and at most eight
+requests are outstanding, which keeps one request per cycle.
 
 In the paged build ``lhj_hist`` holds the free-page ring and the page state of
 every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The

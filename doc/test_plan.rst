@@ -114,7 +114,7 @@ misses the target.
      - 65,536 8-byte tuples with Zipf 1.0 keys 0 to 1,023, hashed into 1,024 partitions at shift 20 with the two constants of ``paged_zipf_bank``, one job each
      - at least 2.0 tuples per cycle for each
    * - ``offsets_4096``
-     - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset five cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
+     - Metadata phase length on the metadata unit testbench, in cycles from the phase start to the last line that flush takes and to the done pulse. The bench answers each end offset six cycles after the request, as the cursor stage of hist does, and returns each write response after 120 cycles.
      - 262,144 uniform tuples, 4,096 partitions (512 lines)
      - an end offset taken in every cycle that hist offers one
    * - ``meta_4096``
