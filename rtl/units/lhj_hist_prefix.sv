@@ -163,6 +163,7 @@ module lhj_hist_prefix
   assign cursor_start = head_held ? head_end : start_q;
   assign slot_init.part = s3_part_q;
   assign slot_init.slot = slot;
+  assign slot_init.hold = head_held;
 
   // Queue first slots for fill
   lhj_fifo #(
