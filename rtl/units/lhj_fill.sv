@@ -66,6 +66,7 @@ module lhj_fill
   logic [BANKS-1:0] state_write;
   logic [ROW_W-1:0] state_write_index;
   fill_state_t state_write_data;
+  logic state_write_hold;
 
   // Dispatch
   logic [BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count;
@@ -173,6 +174,7 @@ module lhj_fill
     state_write = '0;
     state_write_index = clear_row_q;
     state_write_data = '0;
+    state_write_hold = 1'b0;
     if (clear_busy_q) begin
       state_write = '1;
     end else if (init_valid_q) begin
@@ -180,6 +182,7 @@ module lhj_fill
       state_write_index = init_q.part[BANK_W+:ROW_W];
       state_write_data.next_slot = init_q.slot;
       state_write_data.line_start = init_q.slot;
+      state_write_hold = init_q.hold;
     end
   end
 
@@ -217,6 +220,7 @@ module lhj_fill
         .state_write_i      (state_write[bank]),
         .state_write_index_i(state_write_index),
         .state_write_data_i (state_write_data),
+        .state_write_hold_i (state_write_hold),
         .state_read_i       (drain_read[bank]),
         .state_read_index_i (drain_read_index),
         .state_rdata_o      (state_rdata[bank]),

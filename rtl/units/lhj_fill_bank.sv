@@ -31,6 +31,7 @@ module lhj_fill_bank
     input  logic                    state_write_i,
     input  logic        [ROW_W-1:0] state_write_index_i,
     input  fill_state_t             state_write_data_i,
+    input  logic                    state_write_hold_i,
     input  logic                    state_read_i,
     input  logic        [ROW_W-1:0] state_read_index_i,
     output fill_state_t             state_rdata_o,
@@ -130,6 +131,7 @@ module lhj_fill_bank
   logic [ROWS-1:0] pending_d;
   logic [ROWS-1:0] nonempty_q;
   logic [ROWS-1:0] held_q;
+  logic [ROWS-1:0] hold_q;
 
   // Write stage
   logic e2_valid_q;
@@ -263,8 +265,11 @@ module lhj_fill_bank
   assign completes = line_end[SLOT_W];
   assign crosses = completes && (line_end[SLOT_W-1:0] != '0);
 
-  // Hold a completed head line when the ring has another buffer
-  assign hold = completes && !state.held && (state.line_start != '0) && (ring_mask_i != '0);
+  // Hold a completed head line when the prefix asked for it and the ring has another buffer
+  // The hold bit is read by the head's partition beside the state bypass, so that it stays off
+  // the path through the slot add.
+  assign hold = completes && !state.held && hold_q[head_index] && (state.line_start != '0)
+      && (ring_mask_i != '0);
 
   // Split at the line end when the next buffer is the same or pending
   assign next_same = (ring_mask_i == '0) || (state.held && (ring_mask_i == ROW_W'(1)));
@@ -471,21 +476,24 @@ module lhj_fill_bank
     );
   end
 
-  // Track pending buffers, held heads and non-empty partitions
+  // Track pending buffers, held heads, heads to hold and non-empty partitions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q  <= '0;
       nonempty_q <= '0;
       held_q     <= '0;
+      hold_q     <= '0;
     end else if (flush_i) begin
       pending_q  <= '0;
       nonempty_q <= '0;
       held_q     <= '0;
+      hold_q     <= '0;
     end else begin
       pending_q <= pending_d;
       if (e2_valid_q) nonempty_q[e2_index_q] <= e2_nonempty_q;
       if (line_read_i && line_read_head_i) held_q[line_read_index_i] <= 1'b0;
       if (e2_valid_q && e2_hold_q) held_q[e2_index_q] <= 1'b1;
+      if (state_write_i) hold_q[state_write_index_i] <= state_write_hold_i;
     end
   end
 
