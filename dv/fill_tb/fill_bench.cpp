@@ -178,9 +178,9 @@ void FillBench::drive() {
 
   top_->slot_init_valid_i = slot_offered_;
   if (slot_offered_)
-    top_->slot_init_i = uint16_t((slot_index_ << 3) | first_slots_[slot_index_]);
+    top_->slot_init_i = uint16_t((slot_index_ << 4) | (first_slots_[slot_index_] << 1) | holds_[slot_index_]);
   else
-    top_->slot_init_i = uint16_t(random_.below(1u << 15));
+    top_->slot_init_i = uint16_t(random_.below(1u << 16));
 
   top_->line_ready_i = line_ready_;
 }
@@ -385,6 +385,9 @@ void FillBench::prepare(const Job& job) {
   partitions_.assign(partition_count, Partition());
   beats_.clear();
   first_slots_.assign(partition_count, 0);
+  holds_.assign(partition_count, false);
+  if (!job.counted.empty() && job.counted.size() != partition_count)
+    throw TestFailure("job counts not one per partition");
 
   // Spread the tuples over lanes and beats
   size_t total_lanes = job.tuples.size() * lanes_per_tuple;
@@ -416,16 +419,19 @@ void FillBench::prepare(const Job& job) {
     }
   }
 
-  // Compute first slots and cut each partition's lanes into lines
+  // Compute first slots and hold bits from the counts, as the prefix does, and cut each
+  // partition's lanes into lines
   drain_order_.clear();
   drain_next_ = 0;
   full_lines_ = full_lines_seen_ = 0;
   uint64_t start = 0;
   for (unsigned part = 0; part < partition_count; ++part) {
     Partition& partition = partitions_[part];
-    uint64_t count = partition.lanes.size() / lanes_per_tuple;
+    uint64_t count = job.counted.empty() ? partition.lanes.size() / lanes_per_tuple : job.counted[part];
     unsigned first_slot = unsigned((start * job.tuple_bytes / 8) % 8);
+    bool hold = job.bits < kPartitionBitsMax && first_slot != 0 && count * lanes_per_tuple >= kSlots - first_slot;
     first_slots_[part] = first_slot;
+    holds_[part] = hold;
     start += count;
 
     std::vector<ExpectedLine> lines;
@@ -444,16 +450,20 @@ void FillBench::prepare(const Job& job) {
     }
 
     // Classify the head line of a start that is not on a line
+    // Only a head that completes with its hold bit set is held. One without the bit is sent as
+    // it completes, like every head at 12 bits.
     bool head_line = first_slot != 0 && lanes > 0;
     bool head_complete = head_line && lanes >= kSlots - first_slot;
-    bool held = head_complete && job.bits < kPartitionBitsMax;
+    bool held = head_complete && hold;
     if (held) {
       lines.front().head = true;
       ++stats_.held_heads;
     } else if (head_complete) {
       ++stats_.sent_heads;
+      if (job.bits < kPartitionBitsMax) ++stats_.unheld_heads;
     } else if (head_line) {
       ++stats_.open_heads;
+      if (hold) ++stats_.hold_left_open;
     }
 
     // Order full lines first, then the held head, then the partial line

@@ -43,10 +43,13 @@ using unit_tb::Random;
 using unit_tb::TestFailure;
 
 // A job as hash would deliver it: the partition of every tuple in input order
+// The count pass may have seen other tuples, as when the output overlaps the input. Its
+// counts per partition then go in counted, and the first slots and hold bits follow them.
 struct Job {
   unsigned bits = 12;
   unsigned tuple_bytes = 8;
   std::vector<uint32_t> tuples;
+  std::vector<uint32_t> counted;
   std::string label;
 };
 
@@ -66,6 +69,8 @@ struct JobStats {
   uint64_t held_heads = 0;
   uint64_t open_heads = 0;
   uint64_t sent_heads = 0;
+  uint64_t unheld_heads = 0;
+  uint64_t hold_left_open = 0;
   uint64_t held_heads_left = 0;
   uint64_t scatter_cycles = 0;
   uint64_t first_offer_cycle = 0;
@@ -163,6 +168,7 @@ class FillBench {
   std::vector<Partition> partitions_;
   std::vector<Beat> beats_;
   std::vector<unsigned> first_slots_;
+  std::vector<bool> holds_;
   std::vector<DrainEntry> drain_order_;
   size_t drain_next_ = 0;
   uint64_t full_lines_ = 0;

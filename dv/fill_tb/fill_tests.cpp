@@ -220,6 +220,60 @@ Job shaped_job(Random& random, unsigned bits, unsigned tuple_bytes, const std::s
   return job;
 }
 
+// Counts of a count pass that saw other tuples than the scatter
+struct CountShapes {
+  double short_head = 0.0;
+  double long_head = 0.0;
+  double any = 0.0;
+  unsigned max_lines = 4;
+  unsigned max_run = 4;
+};
+
+// Choose each partition's count pass and scatter tuples together, so each first slot is known
+// when its shape is chosen. A short head is counted below its head line but completes in the
+// scatter, so its hold bit is clear. A long head is counted past its head line but stays open.
+Job counted_job(Random& random, unsigned bits, unsigned tuple_bytes, const std::string& label,
+                const CountShapes& shapes) {
+  Job job = new_job(bits, tuple_bytes, label);
+  unsigned lanes_per_tuple = tuple_bytes / 8;
+  unsigned line_tuples = kSlots / lanes_per_tuple;
+  std::vector<Group> groups;
+  uint64_t start_lanes = 0;
+  job.counted.assign(size_t(1) << bits, 0);
+  for (uint32_t part = 0; part < (1u << bits); ++part) {
+    unsigned head_tuples = unsigned((kSlots - start_lanes % kSlots) % kSlots) / lanes_per_tuple;
+    unsigned lines = line_tuples * unsigned(random.range(0, shapes.max_lines));
+    double pick = random.unit();
+    unsigned counted;
+    unsigned count;
+    if (head_tuples >= 1 && pick < shapes.short_head) {
+      counted = unsigned(random.range(0, head_tuples - 1));
+      count = head_tuples + lines + unsigned(random.range(0, line_tuples - 1));
+    } else if (head_tuples >= 2 && pick < shapes.short_head + shapes.long_head) {
+      counted = head_tuples + unsigned(random.range(0, 2 * line_tuples));
+      count = unsigned(random.range(0, head_tuples - 1));
+    } else if (pick < shapes.short_head + shapes.long_head + shapes.any) {
+      counted = unsigned(random.range(0, 2 * line_tuples));
+      count = unsigned(random.range(0, 2 * line_tuples));
+    } else {
+      count = head_tuples + lines + unsigned(random.range(0, line_tuples - 1));
+      counted = count;
+    }
+    job.counted[part] = counted;
+    start_lanes += uint64_t(counted) * lanes_per_tuple;
+
+    // Feed the partition in runs
+    while (count > 0) {
+      unsigned run = std::min<unsigned>(count, unsigned(random.range(1, shapes.max_run)));
+      groups.push_back({part, run});
+      count -= run;
+    }
+  }
+  shuffle(groups, random);
+  append_groups(job, groups);
+  return job;
+}
+
 std::vector<uint32_t> all_partitions(unsigned bits) {
   std::vector<uint32_t> parts(size_t(1) << bits);
   for (uint32_t part = 0; part < parts.size(); ++part) parts[part] = part;
@@ -242,6 +296,10 @@ JobStats run(FillBench& bench, const Job& job, const Traffic& traffic) {
               (unsigned long long)stats.partial_lines, (unsigned long long)stats.held_heads,
               (unsigned long long)stats.sent_heads, (unsigned long long)stats.open_heads,
               (unsigned long long)stats.scatter_cycles, (unsigned long long)stats.drain_cycles);
+  if (!job.counted.empty())
+    std::printf("  counts differ from the scatter: %llu heads sent with the hold bit clear, %llu left open with it "
+                "set\n",
+                (unsigned long long)stats.unheld_heads, (unsigned long long)stats.hold_left_open);
   std::fflush(stdout);
   return stats;
 }
@@ -623,6 +681,67 @@ void test_back_to_back(FillBench& bench, Random& random) {
   run(bench, random_job(random, 20000), random_traffic(random));
 }
 
+// Heads whose hold bit is clear because the count pass saw fewer tuples
+void unheld_test(FillBench& bench, Random& random, unsigned bits, unsigned max_lines) {
+  CountShapes shapes;
+  shapes.short_head = 0.4;
+  shapes.long_head = 0.15;
+  shapes.any = 0.05;
+  shapes.max_lines = max_lines;
+  uint64_t unheld = 0;
+  uint64_t held = 0;
+  uint64_t left_open = 0;
+  const Traffic traffic[] = {light_traffic(), heavy_traffic(), long_stall_traffic()};
+  unsigned index = 0;
+  for (unsigned tuple_bytes : {8u, 16u, 32u, 8u}) {
+    Job job = counted_job(random, bits, tuple_bytes, "counts differ", shapes);
+    JobStats stats = run(bench, job, traffic[index++ % 3]);
+    unheld += stats.unheld_heads;
+    held += stats.held_heads;
+    left_open += stats.hold_left_open;
+  }
+  require(unheld > 0, "no head sent with its hold bit clear");
+  require(held > 0, "no head held beside them");
+  require(left_open > 0, "no head left open with its hold bit set");
+}
+
+void test_unheld_3(FillBench& bench, Random& random) { unheld_test(bench, random, 3, 300); }
+void test_unheld_8(FillBench& bench, Random& random) { unheld_test(bench, random, 8, 12); }
+void test_unheld_11(FillBench& bench, Random& random) { unheld_test(bench, random, 11, 3); }
+
+// A single partition whose head completes with its hold bit clear, alone in its ring
+void test_unheld_single(FillBench& bench, Random& random) {
+  for (unsigned bits : {1u, 6u, 11u}) {
+    unsigned before = unsigned(random.range(1, 7));
+    Job job = new_job(bits, 8, "one head without its hold bit");
+    job.tuples.assign(before, 0);
+    job.tuples.insert(job.tuples.end(), unsigned(random.range(8 - before, 2000)), 1);
+    job.counted.assign(size_t(1) << bits, 0);
+    job.counted[0] = before;
+    job.counted[1] = unsigned(random.range(0, 7 - before));
+    JobStats stats = run(bench, job, heavy_traffic());
+    require(stats.unheld_heads == 1 && stats.held_heads == 0, "partition 1 head not sent unheld");
+  }
+}
+
+// Held heads in the drain when an abort comes, then the same partitions with their hold bits clear
+void test_abort_unheld(FillBench& bench, Random& random) {
+  HeadShapes held_shapes;
+  held_shapes.exact = 0.3;
+  held_shapes.max_lines = 3;
+  CountShapes shapes;
+  shapes.short_head = 0.8;
+  shapes.max_lines = 3;
+  for (unsigned bits : {8u, 11u}) {
+    Job aborted = shaped_job(random, bits, 8, "aborted with heads held", all_partitions(bits), held_shapes);
+    JobStats stats = run_abort(bench, aborted, heavy_traffic(), 0.1 + 0.5 * random.unit(), true);
+    require(stats.held_heads_left > 0, "abort came after the last held head");
+
+    Job clean = counted_job(random, bits, 8, "after abort, hold bits clear", shapes);
+    require(run(bench, clean, light_traffic()).unheld_heads > 0, "no head sent with its hold bit clear");
+  }
+}
+
 // Dispatch rate with line_ready_i always high
 void test_rate_8b_12(FillBench& bench, Random& random) {
   Job job = new_job(12, 8, "rate");
@@ -672,6 +791,11 @@ const std::vector<TestCase>& test_cases() {
       {"open_heads", test_open_heads},
       {"heads_12", test_heads_12},
       {"ring2_held", test_ring2_held},
+      {"unheld_3", test_unheld_3},
+      {"unheld_8", test_unheld_8},
+      {"unheld_11", test_unheld_11},
+      {"unheld_single", test_unheld_single},
+      {"abort_unheld", test_abort_unheld},
       {"tuple32", test_tuple32},
       {"tuple64", test_tuple64},
       {"wrap_1", test_wrap_1},
