@@ -42,6 +42,7 @@ module lhj_flush_props
 
     input logic                  aw_load,
     input logic                  merge,
+    input logic                  aw_skip,
     input logic [   STAGE_W-1:0] aw_entry,
     input logic [           1:0] aw_halves,
     input logic [    LINE_W-1:0] stage_data_q[STAGE_DEPTH],
@@ -130,11 +131,11 @@ module lhj_flush_props
 
   assign aborting = abort_i || aborted_q;
 
-  // Count pieces taken in and not yet sent or merged
+  // Count pieces taken in and not yet sent, merged or retired empty
   // An abort drops every piece that has no AW yet.
   assign pieces_in = ((line_valid_i && line_ready_o) || (meta_wr_valid_i && meta_wr_ready_o))
       && !aborting;
-  assign piece_out = aw_load || merge;
+  assign piece_out = aw_load || merge || aw_skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,6 +349,7 @@ module lhj_flush_formal
     input logic                   addr_req_ready_i,
     input logic                   addr_rsp_valid_i,
     input logic     [ ADDR_W-1:0] addr_rsp_i,
+    input logic     [  SLOTS-1:0] addr_rsp_keep_i,
     input logic                   meta_wr_valid_i,
     input meta_wr_t               meta_wr_i,
     input logic                   m_axi_awready_i,
@@ -377,6 +379,7 @@ module lhj_flush_formal
       .addr_rsp_valid_i(addr_rsp_valid_i),
       .addr_rsp_ready_o(),
       .addr_rsp_i      (addr_rsp_i),
+      .addr_rsp_keep_i (addr_rsp_keep_i),
       .meta_wr_valid_i (meta_wr_valid_i),
       .meta_wr_ready_o (),
       .meta_wr_i       (meta_wr_i),

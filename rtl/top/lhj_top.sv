@@ -135,6 +135,7 @@ module lhj_top
   logic addr_rsp_valid;
   logic addr_rsp_ready;
   logic [ADDR_W-1:0] addr_rsp;
+  logic [SLOTS-1:0] addr_rsp_keep;
   logic offset_req_valid;
   logic offset_req_ready;
   logic [PART_W-1:0] offset_req_part;
@@ -339,6 +340,9 @@ module lhj_top
       .page_mismatch_o  (page_mismatch)
   );
 
+  // Let flush write every valid slot of each line
+  assign addr_rsp_keep = '1;
+
   lhj_fill #(
       .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
   ) u_fill (
@@ -385,6 +389,7 @@ module lhj_top
       .addr_rsp_valid_i(addr_rsp_valid),
       .addr_rsp_ready_o(addr_rsp_ready),
       .addr_rsp_i      (addr_rsp),
+      .addr_rsp_keep_i (addr_rsp_keep),
       .meta_wr_valid_i (meta_wr_valid),
       .meta_wr_ready_o (meta_wr_ready),
       .meta_wr_i       (meta_wr),

@@ -30,6 +30,7 @@ module lhj_flush
     input  logic                   addr_rsp_valid_i,
     output logic                   addr_rsp_ready_o,
     input  logic      [ADDR_W-1:0] addr_rsp_i,
+    input  logic      [ SLOTS-1:0] addr_rsp_keep_i,
 
     // Metadata writes
     input  logic     meta_wr_valid_i,
@@ -120,6 +121,8 @@ module lhj_flush
   stage_index_t pending_index;
   stage_index_t previous_index;
   logic rsp_joins;
+  logic [SLOTS-1:0] kept_slots;
+  logic [LINE_BYTES-1:0] kept_strb;
 
   // Drain merge
   logic merge_phase;
@@ -128,6 +131,7 @@ module lhj_flush
   logic next_known;
   logic merge;
   logic aw_hold;
+  logic aw_skip;
   logic [LINE_BYTES-1:0] merged_strb;
 
   // Write credits
@@ -174,6 +178,11 @@ module lhj_flush
       if (bits[bit_index]) index = ID_GROUP_W'(bit_index);
     end
     return index;
+  endfunction
+
+  // Tell whether the set bits form one run, adding the lowest set bit to clear the run
+  function automatic logic one_run(logic [SLOTS-1:0] bits);
+    return ((bits + (bits & (~bits + 1'b1))) & bits) == '0;
   endfunction
 
   // Track reset release and aborts
@@ -235,13 +244,18 @@ module lhj_flush
   assign line_req.tuples = 4'(line_slot_count >> tuple_log2_lanes(cfg_i.tuple_size));
   assign line_req.head = line_i.head;
 
-  // Write staged data, and fold a merged piece into the piece after it
-  // The two writes never meet in one entry, because the merge target is already staged.
+  // Write staged data, cut lines to their kept slots, and fold a merged piece into the next one
+  // The three writes never meet in one entry. The merge target already has its address, and the
+  // entry that takes a response is staged and still waits for it.
   always_ff @(posedge clk_i) begin
     if (stage_push) begin
       stage_data_q[stage_write_q[STAGE_W-1:0]]   <= stage_in_data;
       stage_strb_q[stage_write_q[STAGE_W-1:0]]   <= stage_in_strb;
       stage_halves_q[stage_write_q[STAGE_W-1:0]] <= stage_in_halves;
+    end
+    if (rsp_take) begin
+      stage_strb_q[pending_index]   <= kept_strb;
+      stage_halves_q[pending_index] <= {|kept_slots[SLOTS-1:SLOTS/2], |kept_slots[SLOTS/2-1:0]};
     end
     if (merge) begin
       for (int unsigned byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
@@ -298,6 +312,17 @@ module lhj_flush
   assign rsp_joins = stage_line_q[previous_index]
       && (addr_rsp_i[ADDR_W-1:LINE_ADDR_LSB] == stage_addr_q[previous_index]);
 
+  // Limit the line to the slots that hist keeps
+  // A data line's strobes are whole slots, so the first strobe of each slot stands for it.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      kept_slots[slot] = stage_strb_q[pending_index][slot*LANE_BYTES] && addr_rsp_keep_i[slot];
+    end
+    for (int unsigned byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      kept_strb[byte_index] = kept_slots[byte_index/LANE_BYTES];
+    end
+  end
+
   // Store addresses
   always_ff @(posedge clk_i) begin
     if (stage_meta) begin
@@ -331,12 +356,16 @@ module lhj_flush
   assign next_present = (stage_ptr_t'(aw_read_q + 1'b1) != stage_write_q);
   assign next_known = next_present && stage_has_addr_q[next_entry];
   assign merge = aw_pending && next_known && stage_line_q[aw_entry] && stage_line_q[next_entry]
-      && stage_joins_q[next_entry] && !aborting;
+      && stage_joins_q[next_entry] && !stage_void_q[aw_entry] && !stage_void_q[next_entry]
+      && !aborting;
   assign aw_hold = merge_phase && stage_line_q[aw_entry] && !stage_complete_q[aw_entry]
       && !next_known && (next_present || (phase_i != PHASE_SETTLE));
   assign merged_strb = stage_strb_q[aw_entry] | stage_strb_q[next_entry];
-  assign aw_load = aw_pending && !merge && !aw_hold && (|id_group_any)
+  assign aw_load = aw_pending && !stage_void_q[aw_entry] && !merge && !aw_hold && (|id_group_any)
       && (!aw_valid_q || m_axi_awready_i) && !aborting;
+
+  // Retire a line with no kept slot in order, without an AW or a credit
+  assign aw_skip = aw_pending && stage_void_q[aw_entry] && !aborting;
 
   // Send the beats of presented AWs in order
   // W beats start once their AW is presented rather than accepted, because a subordinate may wait
@@ -365,9 +394,9 @@ module lhj_flush
       if (aborting) stage_write_q <= aw_read_q;
       else if (stage_push) stage_write_q <= stage_write_q + 1'b1;
 
-      if (aw_load || merge) aw_read_q <= aw_read_q + 1'b1;
+      if (aw_load || merge || aw_skip) aw_read_q <= aw_read_q + 1'b1;
 
-      // Step over merged entries without a beat
+      // Step over merged and empty entries without a beat
       if (w_skip) begin
         w_read_q <= w_read_q + 1'b1;
       end else if (w_load) begin
@@ -379,7 +408,7 @@ module lhj_flush
       if (aborting) begin
         stage_has_addr_q <= '0;
       end else begin
-        if (aw_load || merge) stage_has_addr_q[aw_entry] <= 1'b0;
+        if (aw_load || merge || aw_skip) stage_has_addr_q[aw_entry] <= 1'b0;
         if (stage_meta) stage_has_addr_q[stage_write_q[STAGE_W-1:0]] <= 1'b1;
         if (rsp_take) stage_has_addr_q[pending_index] <= 1'b1;
       end
@@ -391,7 +420,11 @@ module lhj_flush
         stage_joins_q[stage_write_q[STAGE_W-1:0]] <= 1'b0;
         stage_void_q[stage_write_q[STAGE_W-1:0]] <= 1'b0;
       end
-      if (rsp_take) stage_joins_q[pending_index] <= rsp_joins;
+      if (rsp_take) begin
+        stage_joins_q[pending_index] <= rsp_joins;
+        stage_complete_q[pending_index] <= &kept_slots;
+        stage_void_q[pending_index] <= (kept_slots == '0);
+      end
       if (merge) begin
         stage_void_q[aw_entry] <= 1'b1;
         stage_complete_q[next_entry] <= &merged_strb;
@@ -537,6 +570,7 @@ module lhj_flush
   `LHJ_ASSERT(LineSlotsOrdered_A, line_valid_i |-> line_i.first_slot <= line_i.last_slot)
   `LHJ_ASSERT(RspAligned_A, addr_rsp_valid_i |-> addr_rsp_i[LINE_ADDR_LSB-1:0] == '0)
   `LHJ_ASSERT(RspExpected_A, rsp_take |-> pending_valid)
+  `LHJ_ASSERT(RspKeepRun_A, addr_rsp_valid_i |-> one_run(addr_rsp_keep_i))
   `LHJ_ASSERT(ReqRoom_A, stage_line |-> req_ready && pending_ready)
   `LHJ_ASSERT(ReqBehindPending_A, req_count <= pending_count)
   `LHJ_ASSERT(LineStable_A, line_valid_i && !line_ready_o |=> aborting || $past(aborting)
@@ -560,6 +594,7 @@ module lhj_flush
               !lines_empty_o && stage_line_q[aw_entry] |-> phase_i != PHASE_META)
   `LHJ_ASSERT(SkipOnlyMerged_A, w_skip |-> !w_beat_q)
   `LHJ_ASSERT(NoAwForMerged_A, aw_load |-> !stage_void_q[aw_entry])
+  `LHJ_ASSERT(SkipOnlyLines_A, aw_skip |-> stage_line_q[aw_entry])
 
   // Cover corner cases
   `LHJ_COVER(UpperHalfBurst_C, aw_load && aw_halves == 2'b10)
@@ -568,5 +603,9 @@ module lhj_flush
   `LHJ_COVER(AbortWithAwHeld_C, abort_i && m_axi_awvalid_o && !m_axi_awready_i)
   `LHJ_COVER(MergeToFullLine_C, merge && &merged_strb)
   `LHJ_COVER(MergeChain_C, merge ##1 merge)
+  `LHJ_COVER(EmptyLineRetired_C, aw_skip)
+  `LHJ_COVER(LineCut_C, rsp_take && kept_slots != '0 && kept_strb != stage_strb_q[pending_index])
+  `LHJ_COVER(EmptyBesideMerge_C,
+             aw_pending && next_known && stage_joins_q[next_entry] && stage_void_q[next_entry])
 
 endmodule
