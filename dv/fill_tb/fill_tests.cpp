@@ -682,20 +682,20 @@ void test_back_to_back(FillBench& bench, Random& random) {
 }
 
 // Heads whose hold bit is clear because the count pass saw fewer tuples
-void unheld_test(FillBench& bench, Random& random, unsigned bits, unsigned max_lines) {
+void unheld_test(FillBench& bench, Random& random, unsigned bits, unsigned max_lines, unsigned jobs) {
   CountShapes shapes;
   shapes.short_head = 0.4;
-  shapes.long_head = 0.15;
+  shapes.long_head = 0.25;
   shapes.any = 0.05;
   shapes.max_lines = max_lines;
   uint64_t unheld = 0;
   uint64_t held = 0;
   uint64_t left_open = 0;
   const Traffic traffic[] = {light_traffic(), heavy_traffic(), long_stall_traffic()};
-  unsigned index = 0;
-  for (unsigned tuple_bytes : {8u, 16u, 32u, 8u}) {
-    Job job = counted_job(random, bits, tuple_bytes, "counts differ", shapes);
-    JobStats stats = run(bench, job, traffic[index++ % 3]);
+  static const unsigned sizes[] = {8, 16, 32, 8};
+  for (unsigned index = 0; index < jobs; ++index) {
+    Job job = counted_job(random, bits, sizes[index % 4], "counts differ", shapes);
+    JobStats stats = run(bench, job, traffic[index % 3]);
     unheld += stats.unheld_heads;
     held += stats.held_heads;
     left_open += stats.hold_left_open;
@@ -705,9 +705,9 @@ void unheld_test(FillBench& bench, Random& random, unsigned bits, unsigned max_l
   require(left_open > 0, "no head left open with its hold bit set");
 }
 
-void test_unheld_3(FillBench& bench, Random& random) { unheld_test(bench, random, 3, 300); }
-void test_unheld_8(FillBench& bench, Random& random) { unheld_test(bench, random, 8, 12); }
-void test_unheld_11(FillBench& bench, Random& random) { unheld_test(bench, random, 11, 3); }
+void test_unheld_3(FillBench& bench, Random& random) { unheld_test(bench, random, 3, 300, 12); }
+void test_unheld_8(FillBench& bench, Random& random) { unheld_test(bench, random, 8, 12, 4); }
+void test_unheld_11(FillBench& bench, Random& random) { unheld_test(bench, random, 11, 3, 4); }
 
 // A single partition whose head completes with its hold bit clear, alone in its ring
 void test_unheld_single(FillBench& bench, Random& random) {
