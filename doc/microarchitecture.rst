@@ -133,16 +133,21 @@ output order. Held heads and partial lines arrive only in ``PHASE_DRAIN``, after
 every full line of the job.
 
 Held heads. A partition whose start offset is not on a 64-byte line begins
-with a head line, which starts at a nonzero slot. When the partition owns two or
-more buffers (``bits < PARTITION_BITS_MAX``) and its tuples reach the end of the
-head line (slot 7, which may leave the partition with no partial line), fill
-keeps the completed head line in its buffer instead of sending
-it, and the partition's ring goes on with its other buffers. In ``PHASE_DRAIN``
-fill emits, for every partition in index order, its held head line with
-``head`` set and then its partial current line, if it has one. Every other line
-has ``head`` clear, including a first line that never completes, which is
-emitted in the drain as the partition's partial line. With one buffer per
-partition no head is held, and a head line is sent when it completes.
+with a head line, which starts at a nonzero slot. The prefix sets ``hold`` in
+the partition's first slot when the partition owns two or more buffers
+(``bits < PARTITION_BITS_MAX``) and its count reaches the end of the head line
+(slot 7, which may leave the partition with no partial line). Fill keeps the
+bit in a flop per partition, cleared with the job's clear and by an abort. When
+a head line completes with the bit set, fill keeps it in its buffer instead of
+sending it, and the partition's ring goes on with its other buffers. In
+``PHASE_DRAIN`` fill emits, for every partition in index order, its held head
+line with ``head`` set and then its partial current line, if it has one. Every
+other line has ``head`` clear, including a first line that never completes,
+which is emitted in the drain as the partition's partial line. A head line that
+completes with the bit clear is sent when it completes, as every head line is
+with one buffer per partition. When both passes read the same tuples, the bit
+is set for exactly the head lines that complete. The paged build sends no first
+slots, so it holds no head.
 
 Line addresses (``addr_req_t`` and ``addr_rsp``, flush and hist). For each line,
 in line order, flush sends the partition and the number of tuples in the line,
@@ -277,7 +282,14 @@ walk by a fixed permutation, because the fold of a row is a constant for each
 bit.
 
 ``lhj_flush`` copies each line into a staging buffer of eight lines, gets its
-address from hist, and issues an AW only when its data is staged. In
+address from hist, and issues an AW only when its data is staged. With each
+line address hist returns ``addr_rsp_keep``, the 8-byte slots of the line that
+may be written, which are all of the line's slots when both passes read the
+same tuples. Flush cuts the staged strobes to these slots as it stores the
+address, and takes the burst's halves and whether the line is full from the
+cut strobes. A line left with no slot is retired in order with no AW, no W
+beat and no write ID. It never merges, and a piece in front of it does not wait
+for it. Metadata writes are not cut. In
 ``PHASE_DRAIN`` and ``PHASE_SETTLE`` it merges consecutive pieces that have the
 same line address (the tail of one partition and the held head of the next, or
 every piece of a small partition) into one write, which is a full line when the
