@@ -341,6 +341,9 @@ module lhj_top
       .page_mismatch_o  (page_mismatch)
   );
 
+  // Let flush write every valid slot of each line
+  assign addr_rsp_keep = '1;
+
   lhj_fill #(
       .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
   ) u_fill (
@@ -387,6 +390,7 @@ module lhj_top
       .addr_rsp_valid_i(addr_rsp_valid),
       .addr_rsp_ready_o(addr_rsp_ready),
       .addr_rsp_i      (addr_rsp),
+      .addr_rsp_keep_i (addr_rsp_keep),
       .meta_wr_valid_i (meta_wr_valid),
       .meta_wr_ready_o (meta_wr_ready),
       .meta_wr_i       (meta_wr),
