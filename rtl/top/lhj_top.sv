@@ -341,9 +341,6 @@ module lhj_top
       .page_mismatch_o  (page_mismatch)
   );
 
-  // Let flush write every valid slot of each line
-  assign addr_rsp_keep = '1;
-
   lhj_fill #(
       .PARTITION_BITS_MAX(PARTITION_BITS_MAX)
   ) u_fill (
