@@ -1,0 +1,499 @@
+// Overlapping job ranges
+
+#include <algorithm>
+#include <array>
+#include <functional>
+#include <map>
+#include <vector>
+
+#include "control_kit.h"
+#include "job_builder.h"
+#include "lhj_regs.h"
+#include "tests.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+// Room below the input for an output placed a few lines under it
+constexpr uint64_t kInputLead = 4096;
+
+// Strobed bytes outside the ranges that a job may write
+struct StrayWrites {
+  std::vector<AddressRange> allowed;
+  uint64_t origin = 0;
+  const char* origin_name = "output address";
+  size_t scanned = 0;
+  uint64_t bytes = 0;
+  uint64_t lowest = UINT64_MAX;
+  uint64_t highest = 0;
+  bool found = false;
+  uint32_t first_burst = 0;
+  uint64_t first_addr = 0;
+  unsigned first_burst_bytes = 0;
+};
+
+bool allowed(const StrayWrites& stray, uint64_t addr) {
+  for (const AddressRange& range : stray.allowed)
+    if (range.contains(addr)) return true;
+  return false;
+}
+
+long long offset(const StrayWrites& stray, uint64_t addr) { return (long long)(addr - stray.origin); }
+
+std::string first_stray_text(const Harness& h, const StrayWrites& stray) {
+  const WriteRecord& r = h.hbm.writes()[stray.first_burst];
+  return format("first write outside the ranges is burst AWADDR %s AWLEN %u AWID %u with %u stray bytes from %s "
+                "(%s %+lld), AW at cycle %llu, last W at cycle %llu",
+                hex(r.addr).c_str(), r.len, r.id, stray.first_burst_bytes, hex(stray.first_addr).c_str(),
+                stray.origin_name, offset(stray, stray.first_addr), (unsigned long long)r.aw_cycle,
+                (unsigned long long)r.last_w_cycle);
+}
+
+std::string stray_text(const Harness& h, const StrayWrites& stray) {
+  return format("%llu bytes written outside the ranges, from %s to %s (%s %+lld to %+lld), %s",
+                (unsigned long long)stray.bytes, hex(stray.lowest).c_str(), hex(stray.highest).c_str(),
+                stray.origin_name, offset(stray, stray.lowest), offset(stray, stray.highest),
+                first_stray_text(h, stray).c_str());
+}
+
+// Check the strobed bytes logged since the last scan
+void scan(Harness& h, StrayWrites& stray) {
+  const auto& bytes = h.hbm.byte_writes();
+  for (; stray.scanned < bytes.size(); ++stray.scanned) {
+    const ByteWrite& w = bytes[stray.scanned];
+    if (allowed(stray, w.addr)) continue;
+    ++stray.bytes;
+    stray.lowest = std::min(stray.lowest, w.addr);
+    stray.highest = std::max(stray.highest, w.addr);
+    if (stray.found) continue;
+
+    // Count the stray bytes of the first burst, which are logged together
+    stray.found = true;
+    stray.first_burst = w.burst;
+    stray.first_addr = w.addr;
+    for (size_t k = stray.scanned; k < bytes.size() && bytes[k].burst == w.burst; ++k)
+      stray.first_burst_bytes += !allowed(stray, bytes[k].addr);
+    progress(format("[%llu] %s", (unsigned long long)h.cycle(), first_stray_text(h, stray).c_str()));
+  }
+}
+
+// Checks of every cycle of a test. An RTL assertion would otherwise stop the
+// simulator at once, so it is turned into a failure that names the job.
+class Watch {
+ public:
+  explicit Watch(Harness& h) : h_(h) {
+    Verilated::threadContextp()->fatalOnError(false);
+    h_.monitor = [this](const PortSample&, uint64_t cycle) { check(cycle); };
+  }
+  ~Watch() {
+    h_.monitor = nullptr;
+    Verilated::threadContextp()->fatalOnError(true);
+  }
+
+  // Job named in a failure, and the stray writes followed while it runs
+  std::string job = "the setup";
+  StrayWrites* stray = nullptr;
+
+  void check(uint64_t cycle) {
+    if (stray) scan(h_, *stray);
+    if (Verilated::threadContextp()->gotError())
+      throw TestFailure(format("%s: RTL assertion failed by cycle %llu (see the %%Error line above)", job.c_str(),
+                               (unsigned long long)cycle));
+  }
+
+ private:
+  Harness& h_;
+};
+
+// Follow the stray writes of one job until it is checked
+class Follow {
+ public:
+  Follow(Watch& watch, StrayWrites& stray, const std::string& job) : watch_(watch) {
+    watch_.job = job;
+    watch_.stray = &stray;
+  }
+  ~Follow() { watch_.stray = nullptr; }
+
+ private:
+  Watch& watch_;
+};
+
+// Clear the logs and the checker's job state before one job
+void begin_job(Harness& h, const lhj::Job& j) {
+  h.hbm.clear_logs();
+  h.checker.read_windows.assign(1, {j.in_addr, j.in_addr + j.in_bytes()});
+  h.checker.request_valid_cycles = 0;
+  h.checker.error_seen = false;
+}
+
+// Submit a job, take its record and compare it with the job's length. The
+// result is the first finding, or empty.
+std::string run_to_record(Harness& h, Watch& watch, const lhj::Job& j, const std::string& name, uint64_t limit,
+                          StrayWrites& stray) {
+  // Submit and wait, keeping the first stray write in a failure
+  h.set_deadline(h.cycle() + limit, name);
+  try {
+    h.submit(j);
+    progress(format("[%llu] submit %s", (unsigned long long)h.cycle(), name.c_str()));
+    unsigned waiting = 0;
+    while ((waiting = h.completions_waiting()) == 0) h.step(16);
+    if (waiting > 1) h.fail(format("CPL_COUNT %u with one job submitted", waiting));
+  } catch (const TestFailure& failure) {
+    h.clear_deadline();
+    if (!stray.found) throw;
+    throw TestFailure(format("%s, after %s", failure.what(), stray_text(h, stray).c_str()));
+  }
+  h.clear_deadline();
+
+  if (h.hbm.reads_outstanding() || h.hbm.writes_outstanding() || h.checker.aw_without_data() ||
+      h.checker.w_without_address())
+    h.fail(format("%s: completion posted with %zu reads and %zu writes outstanding", name.c_str(),
+                  h.hbm.reads_outstanding(), h.hbm.writes_outstanding()));
+  const Completion record = h.pop_completion();
+  watch.check(h.cycle());
+  progress(format("[%llu] done: status 0x%02x (%s) count %u", (unsigned long long)h.cycle(), record.status,
+                  status_name(record.status), record.count));
+
+  std::string finding;
+  if (record.tag != j.tag || record.status != LHJ_STATUS_OK || record.count != j.length)
+    finding = format("completion tag %u status 0x%02x (%s) count %u, expected tag %u status OK count %u", record.tag,
+                     record.status, status_name(record.status), record.count, j.tag, j.length);
+  if (stray.found) finding += (finding.empty() ? "" : ", and ") + stray_text(h, stray);
+  return finding.empty() ? finding : name + ": " + finding;
+}
+
+// First tuple of every partition's range as the count pass finds it, with
+// the end of the output last. The pass reads the input before any write.
+std::vector<uint32_t> partition_starts(const Harness& h, const lhj::Job& j) {
+  std::vector<uint32_t> starts(j.partitions() + 1, 0);
+  std::vector<uint8_t> key(8);
+  for (uint32_t i = 0; i < j.length; ++i) {
+    h.memory.read_block(j.in_addr + uint64_t(i) * j.tuple_bytes(), key.data(), j.key_bytes());
+    ++starts[partition_of(j, key.data()) + 1];
+  }
+  for (unsigned p = 0; p < j.partitions(); ++p) starts[p + 1] += starts[p];
+  return starts;
+}
+
+// Check that every tuple written to the output lies in the range of the
+// partition of its written key. A tuple whose key bytes are not in the same
+// burst cannot be placed and is only counted.
+std::string check_partition_ranges(const Harness& h, const lhj::Job& j, const std::vector<uint32_t>& starts) {
+  struct Tuple {
+    std::array<uint8_t, 8> key{};
+    unsigned key_bytes = 0;
+  };
+  std::map<std::pair<uint32_t, uint32_t>, Tuple> written;
+  const uint64_t out_end = j.out_addr + j.in_bytes();
+  for (const ByteWrite& w : h.hbm.byte_writes()) {
+    if (w.addr < j.out_addr || w.addr >= out_end) continue;
+    const uint32_t index = uint32_t((w.addr - j.out_addr) / j.tuple_bytes());
+    const unsigned byte = unsigned((w.addr - j.out_addr) % j.tuple_bytes());
+    Tuple& tuple = written[{w.burst, index}];
+    if (byte < j.key_bytes()) tuple.key[byte] = w.value, ++tuple.key_bytes;
+  }
+
+  uint64_t misplaced = 0, unplaced = 0;
+  uint64_t first_cycle = UINT64_MAX;
+  std::string first;
+  for (const auto& [where, tuple] : written) {
+    if (tuple.key_bytes != j.key_bytes()) {
+      ++unplaced;
+      continue;
+    }
+    const unsigned p = partition_of(j, tuple.key.data());
+    const uint32_t index = where.second;
+    if (index >= starts[p] && index < starts[p + 1]) continue;
+    ++misplaced;
+    const WriteRecord& r = h.hbm.writes()[where.first];
+    if (r.aw_cycle >= first_cycle) continue;
+    first_cycle = r.aw_cycle;
+    const std::string range = starts[p + 1] == starts[p]
+                                  ? std::string("no tuples")
+                                  : format("tuples %u to %u", starts[p], starts[p + 1] - 1);
+    first = format("burst AWADDR %s AWID %u (AW at cycle %llu) writes a tuple of partition %u at output tuple %u, "
+                   "and the count pass gave partition %u %s",
+                   hex(r.addr).c_str(), r.id, (unsigned long long)r.aw_cycle, p, index, p, range.c_str());
+  }
+  progress(format("  %zu tuple writes: %llu outside their partition's range, %llu without their key in the burst",
+                  written.size(), (unsigned long long)misplaced, (unsigned long long)unplaced));
+  if (!misplaced) return "";
+  return format("%llu tuples written outside their partition's range, the first by %s", (unsigned long long)misplaced,
+                first.c_str());
+}
+
+// Run a contiguous job whose output overlaps its input. The contents of the
+// output and metadata are undefined, so only the record, the reads, the
+// bounds of the writes and the partition ranges are checked.
+std::string run_overlapped(Harness& h, Watch& watch, const lhj::Job& j, const std::string& label,
+                           unsigned slowdown) {
+  if (!lhj::ranges_overlap(j) || lhj::validate(j, kPartitionBitsMax) != lhj::kStatusOk)
+    throw TestFailure(format("test setup: '%s' (%s) is not a valid job with overlapping ranges", label.c_str(),
+                             describe(j).c_str()));
+  const std::string name = format("job '%s' (%s)", label.c_str(), describe(j).c_str());
+  const std::vector<uint32_t> starts = partition_starts(h, j);
+  begin_job(h, j);
+  StrayWrites stray;
+  stray.origin = j.out_addr;
+  stray.allowed = {{j.out_addr, j.out_addr + j.in_bytes()}, {j.meta_addr, j.meta_addr + j.meta_bytes()}};
+  Follow follow(watch, stray, name);
+  const uint64_t out_beats = j.in_bytes() / kBeatBytes + 2;
+  const uint64_t limit =
+      (4000 + 2ull * j.length + 8 * input_beats(j) + 4 * out_beats + (16ull << j.bits)) * slowdown + 400;
+  std::string finding = run_to_record(h, watch, j, name, limit, stray);
+
+  // Sum the bytes by range
+  std::map<uint64_t, unsigned> times;
+  uint64_t in_output = 0, in_meta = 0;
+  for (const ByteWrite& w : h.hbm.byte_writes()) {
+    ++times[w.addr];
+    in_output += stray.allowed[0].contains(w.addr);
+    in_meta += stray.allowed[1].contains(w.addr);
+  }
+  uint64_t repeated = 0;
+  for (const auto& [addr, count] : times) repeated += count > 1;
+  progress(format("  %zu bytes written in %zu bursts: %llu in the output range, %llu in the metadata range, "
+                  "%llu outside, %llu written more than once",
+                  h.hbm.byte_writes().size(), h.hbm.writes().size(), (unsigned long long)in_output,
+                  (unsigned long long)in_meta, (unsigned long long)stray.bytes, (unsigned long long)repeated));
+
+  JobCase c;
+  c.job = j;
+  c.label = label;
+  check_read_sequence(h, c);
+  const std::string ranges = check_partition_ranges(h, j, starts);
+  if (!ranges.empty()) finding += (finding.empty() ? name + ": " : ", and ") + ranges;
+  return finding;
+}
+
+// Where the output sits against the input
+enum class Placement { SameLine, Below, Halfway };
+
+const char* placement_name(Placement placement) {
+  switch (placement) {
+    case Placement::SameLine:
+      return "output at the input's line";
+    case Placement::Below:
+      return "output lines below the input";
+    default:
+      return "output half way into the input";
+  }
+}
+
+void place_output(Harness& h, lhj::Job& j, Placement placement) {
+  const uint64_t line = j.in_addr & ~uint64_t(63);
+  if (placement == Placement::SameLine) j.out_addr = line;
+  if (placement == Placement::Below) j.out_addr = line - 64 * (1 + h.rng.below(4));
+  if (placement == Placement::Halfway) j.out_addr = (j.in_addr + j.in_bytes() / 2) & ~uint64_t(63);
+}
+
+// Write 8-byte tuples with odd 32-bit keys in the first count and even keys after
+void write_odd_then_even(Harness& h, const lhj::Job& j, uint32_t odd) {
+  for (uint32_t i = 0; i < j.length; ++i) {
+    const uint32_t key = uint32_t(h.rng.next());
+    const uint64_t tuple = (uint64_t(h.rng.next()) << 32) | (i < odd ? key | 1u : key & ~1u);
+    for (unsigned b = 0; b < 8; ++b) h.memory.write(j.in_addr + 8ull * i + b, uint8_t(tuple >> (8 * b)));
+  }
+}
+
+RunOptions set_fabric(Harness& h, bool busy) {
+  if (busy) return busy_fabric(h);
+  fixed_fabric(h);
+  return RunOptions{};
+}
+
+const char* fabric_name(bool busy) { return busy ? "random fabric with backpressure" : "fixed fabric"; }
+
+// A clean job of the same format on fresh ranges, checked against the model
+void run_clean_after(Harness& h, Watch& watch, const lhj::Job& previous, uint32_t length, const std::string& label,
+                     const RunOptions& options) {
+  lhj::Job j = make_job(h, length, previous.tuple_code, previous.key64, previous.hash_mode, previous.bits,
+                        previous.shift);
+  j.hash_const = previous.hash_const;
+  fill(h, j);
+  watch.job = format("job '%s' (%s)", label.c_str(), describe(j).c_str());
+  run_checked(h, j, label, options);
+}
+
+// Run a step that may fail, keeping its failure as a finding
+bool keep_finding(std::vector<std::string>& findings, const std::string& what, const std::function<void()>& run) {
+  try {
+    run();
+  } catch (const TestFailure& failure) {
+    findings.push_back(what.empty() ? failure.what() : what + ": " + failure.what());
+    return false;
+  }
+  return true;
+}
+
+// Print every finding and fail with the first
+void report(Harness& h, const std::vector<std::string>& findings) {
+  if (findings.empty()) return;
+  for (size_t i = 0; i < findings.size(); ++i) progress(format("  finding %zu: %s", i + 1, findings[i].c_str()));
+  throw TestFailure(format("%s (%zu finding%s in all, seed %llu)", findings[0].c_str(), findings.size(),
+                           findings.size() == 1 ? "" : "s", (unsigned long long)h.seed));
+}
+
+// Once the first half has been written over the second, the scatter pass
+// reads odd keys where the count pass found even ones
+void test_overlap_in_place(Harness& h) {
+  Watch watch(h);
+  const bool busy = h.plusarg("busy", 0) != 0;
+  const RunOptions options = set_fabric(h, busy);
+
+  lhj::Job j = make_job(h, 2000, LHJ_TUPLE_8, false, false, 1, 0);
+  j.in_addr = (j.in_addr & ~uint64_t(63)) + kInputLead;
+  j.out_addr = j.in_addr;
+  write_odd_then_even(h, j, 1000);
+
+  std::vector<std::string> findings;
+  std::string finding;
+  const std::string label = format("in place, odd keys then even keys, %s", fabric_name(busy));
+  if (keep_finding(findings, "", [&] { finding = run_overlapped(h, watch, j, label, options.slowdown); })) {
+    if (!finding.empty()) findings.push_back(finding);
+    keep_finding(findings, "clean job after the in-place job",
+                 [&] { run_clean_after(h, watch, j, 2000, "clean job after the in-place job", options); });
+  }
+  report(h, findings);
+}
+
+void test_overlap_random(Harness& h) {
+  Watch watch(h);
+  const unsigned jobs = unsigned(h.plusarg("jobs", 6));
+  const Placement placements[] = {Placement::SameLine, Placement::Below, Placement::Halfway};
+  std::vector<std::string> findings;
+  for (unsigned n = 0; n < jobs; ++n) {
+    const Placement placement = placements[n % 3];
+    const bool busy = n % 2 == 1;
+    const RunOptions options = set_fabric(h, busy);
+
+    // Draw the format, with 1 bit and high bit counts first
+    const unsigned code = unsigned(h.rng.below(4));
+    const bool key64 = h.rng.below(2) != 0;
+    const bool hash = h.rng.below(2) != 0;
+    unsigned bits = 1 + unsigned(h.rng.below(kPartitionBitsMax));
+    if (n == 0) bits = 1;
+    if (n == 1) bits = kPartitionBitsMax;
+    if (n == 2) bits = kPartitionBitsMax - 1 - unsigned(h.rng.below(2));
+    const unsigned key_bits = hash || key64 ? 64 : 32;
+    const unsigned shift = unsigned(h.rng.below(key_bits - bits + 1));
+    const uint32_t length = 200 + uint32_t(h.rng.below(code == LHJ_TUPLE_64 ? 1800 : 3800));
+
+    // Place the input off a line and the output against it
+    lhj::Job j = make_job(h, length, code, key64, hash, bits, shift);
+    j.in_addr += kInputLead;
+    place_output(h, j, placement);
+    fill(h, j);
+
+    const std::string label =
+        format("job %u of %u, %s, %s", n + 1, jobs, placement_name(placement), fabric_name(busy));
+    std::string finding;
+    if (!keep_finding(findings, "", [&] { finding = run_overlapped(h, watch, j, label, options.slowdown); })) break;
+    if (!finding.empty()) findings.push_back(finding);
+    const std::string clean = format("clean job after job %u", n + 1);
+    if (!keep_finding(findings, clean,
+                      [&] { run_clean_after(h, watch, j, 500 + uint32_t(h.rng.below(1500)), clean, options); }))
+      break;
+  }
+  report(h, findings);
+}
+
+// Paged jobs whose first pages lie over their own input
+struct PagedOverlap {
+  unsigned code;
+  bool key64;
+  bool hash;
+  unsigned bits;
+  unsigned page_code;
+  uint32_t length;
+  bool busy;
+  bool odd_then_even;
+};
+
+void test_overlap_paged(Harness& h) {
+  Kit kit(h);
+  if (!kit.paged) h.fail("BUILD_INFO shows the contiguous build, the test needs the paged build");
+  Watch watch(h);
+
+  const PagedOverlap cases[] = {
+      {LHJ_TUPLE_8, false, false, 1, 0, 6000, false, true},
+      {LHJ_TUPLE_16, true, true, 4, 1, 5000, true, false},
+      {LHJ_TUPLE_64, true, false, 3, 0, 2000, false, false},
+  };
+  std::vector<std::string> findings;
+  unsigned index = 0;
+  for (const PagedOverlap& spec : cases) {
+    ++index;
+    const RunOptions options = set_fabric(h, spec.busy);
+
+    // Place the input a few bytes past a page boundary
+    lhj::Job j = make_job(h, spec.length, spec.code, spec.key64, spec.hash, spec.bits,
+                          spec.hash ? unsigned(h.rng.below(64 - spec.bits + 1)) : 0);
+    j.in_addr = (j.in_addr & ~uint64_t(4095)) + 65536 + h.rng.below(64);
+    j.page_code = spec.page_code;
+    j.out_addr = 0;
+    if (spec.odd_then_even)
+      write_odd_then_even(h, j, j.length / 2);
+    else
+      fill(h, j);
+
+    // Push pages over the input first, then enough pages elsewhere for any split of the tuples
+    JobCase c = kit.prepare(j, format("paged job %u, pages over the input, %s", index, fabric_name(spec.busy)));
+    const uint64_t page_bytes = j.page_bytes();
+    StrayWrites stray;
+    stray.origin = j.in_addr & ~uint64_t(4095);
+    stray.origin_name = "first input page";
+    stray.allowed = {{j.meta_addr, j.meta_addr + j.directory_bytes()}};
+    for (uint64_t addr = stray.origin; addr < j.in_addr + j.in_bytes(); addr += page_bytes) {
+      kit.ring.push({addr, j.page_code});
+      stray.allowed.push_back({addr, addr + page_bytes});
+    }
+    const size_t over_input = kit.ring.queued();
+    const uint64_t spare = j.length / j.page_tuples() + j.partitions() + 1;
+    for (uint64_t i = 0; i < spare; ++i) {
+      const lhj::RingPage page = kit.ring.push_new(j.page_code);
+      stray.allowed.push_back({page.addr, page.addr + page_bytes});
+    }
+    progress(format("%zu pages in the ring, %zu of them over the input", kit.ring.queued(), over_input));
+
+    kit.begin({&c});
+    const std::string name = format("job '%s' (%s)", c.label.c_str(), describe_paged(j).c_str());
+    std::string finding;
+    const bool completed = keep_finding(findings, "", [&] {
+      Follow follow(watch, stray, name);
+      finding = run_to_record(h, watch, j, name, kit.bound(j) * options.slowdown, stray);
+    });
+    if (!completed) break;
+    if (!finding.empty()) findings.push_back(finding);
+
+    // Check the bounds only, because the chains hold whatever the pass read
+    const unsigned left = kit.ring.count();
+    const uint64_t taken = kit.ring.queued() - left;
+    progress(format("  job took %llu pages, the model %llu for the input as it was before the job",
+                    (unsigned long long)taken, (unsigned long long)c.expected.pages_needed));
+    c.error_injected = true;
+    std::vector<JobCase> jobs{c};
+    if (!keep_finding(findings, format("pages of paged job %u", index), [&] { kit.check(jobs, {taken}); })) break;
+
+    // Discard the pages left over, which may be of another size than the clean job's
+    while (kit.ring.queued() > 0) kit.ring.discard_head();
+    const std::string clean = format("clean job after paged job %u", index);
+    watch.job = clean;
+    if (!keep_finding(findings, clean, [&] { kit.run_clean(clean); })) break;
+  }
+  report(h, findings);
+}
+
+const RegisterTests registration{
+    {"overlap_in_place", "2000 tuples partitioned in place, odd keys then even keys, then a clean job",
+     test_overlap_in_place},
+    {"overlap_random", "random jobs with the output at, below or half way into the input, each then a clean job",
+     test_overlap_random},
+    {"overlap_paged", "paged jobs whose first pages lie over their input, each then a clean job", test_overlap_paged},
+};
+
+}  // namespace
+
+}  // namespace tb
