@@ -488,6 +488,47 @@ those of the simulation binding of ``formal/lhj_hist_page_props.sv``, and
 ``WalkChainAfterWait_C`` is that of ``formal/lhj_meta_page_props.sv``. They lie
 outside ``rtl/``, so ``make coverage`` does not count them.
 
+Overlapping ranges
+------------------
+
+The input, output and metadata ranges of a job must not overlap. When they do,
+the interface specification leaves the contents of the output and metadata
+ranges undefined, but the job must still complete with ``OK`` and its length as
+the count, and must write no byte outside those ranges. The contiguous build
+reads the input twice, so when the output lies over the input the scatter pass
+can read keys that the count pass never saw.
+
+These tests follow every strobed byte as the fabric model takes it and check it
+against the job's output and metadata ranges, or in the paged build against the
+pages in the ring and the directory. The first byte outside them is printed at
+once. The test then fails with the job, the seed, the burst that wrote the
+first stray byte, the number of stray bytes in that burst and the cycles of its
+AW and last W handshakes. An overlapping job is also checked for its record,
+for its two read passes, and for every tuple that it writes to the output range
+lying in the range that the count pass gives the partition of its written key.
+The contents are not compared. An RTL assertion fails the test with the name of
+the job that was running, and after each overlapping job a clean job of the same
+format runs on separate ranges and is checked byte for byte against the model.
+A test runs all its jobs and fails at its end with the first finding, unless a
+job does not complete or an assertion fires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Contents
+     - Covers
+   * - ``overlap_in_place``
+     - 2,000 8-byte tuples with 32-bit radix keys at 1 bit and shift 0, with the output address equal to the 64-byte aligned input address and the metadata elsewhere. Tuples 0 to 999 have odd keys and tuples 1,000 to 1,999 even keys, so the first half is written over the second before the scatter pass reads it. Seed 1 runs on the fixed 120-cycle fabric and seed 2 (``+busy+1``) on the random 40 to 200 cycle fabric with backpressure.
+     - Validation, overlapping ranges
+   * - ``overlap_random``
+     - six jobs per seed (``+jobs+N``) of uniform keys with a random tuple size, key width, mode and shift, and 200 to 4,000 tuples (200 to 2,000 of 64 bytes). The first three jobs use 1 bit, 12 bits and 10 or 11 bits, and the others 1 to 12. The input starts at any byte, and the output is placed in turn at the input's line, one to four lines below it and at the line half way into the input. Jobs alternate between the fixed fabric and the random fabric with backpressure. Seeds 1 to 3.
+     - Validation, overlapping ranges
+   * - ``overlap_paged``
+     - paged build. Three jobs (8-byte tuples at 1 bit with odd keys in the first half and even keys in the second on 4 KB pages, a 16-byte hash job at 4 bits on 8 KB pages with backpressure, and 64-byte tuples at 3 bits on 4 KB pages), each with the aligned pages over its input at the head of the ring and enough other pages behind them for any split of its tuples. Each must complete ``OK`` with its length, write only in the pages it took and its directory (``lhj::check_paged_bounds``), and leave ``PAGE_COUNT`` as the ring mirror gives it. The pages left over are discarded before the clean job.
+     - Validation, paged build
+
 Constrained-random regression
 -----------------------------
 
