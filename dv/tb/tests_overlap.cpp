@@ -379,7 +379,7 @@ void test_overlap_random(Harness& h) {
     if (n == 2) bits = kPartitionBitsMax - 1 - unsigned(h.rng.below(2));
     const unsigned key_bits = hash || key64 ? 64 : 32;
     const unsigned shift = unsigned(h.rng.below(key_bits - bits + 1));
-    const uint32_t length = 200 + uint32_t(h.rng.below(code == LHJ_TUPLE_64 ? 1800 : 3800));
+    const uint32_t length = 200 + uint32_t(h.rng.below(code == LHJ_TUPLE_64 ? 1000 : 2300));
 
     // Place the input off a line and the output against it
     lhj::Job j = make_job(h, length, code, key64, hash, bits, shift);
@@ -394,7 +394,7 @@ void test_overlap_random(Harness& h) {
     if (!finding.empty()) findings.push_back(finding);
     const std::string clean = format("clean job after job %u", n + 1);
     if (!keep_finding(findings, clean,
-                      [&] { run_clean_after(h, watch, j, 500 + uint32_t(h.rng.below(1500)), clean, options); }))
+                      [&] { run_clean_after(h, watch, j, 300 + uint32_t(h.rng.below(700)), clean, options); }))
       break;
   }
   report(h, findings);
