@@ -355,9 +355,9 @@ module lhj_flush
   assign next_entry = aw_entry + 1'b1;
   assign next_present = (stage_ptr_t'(aw_read_q + 1'b1) != stage_write_q);
   assign next_known = next_present && stage_has_addr_q[next_entry];
-  assign merge = aw_pending && next_known && stage_line_q[aw_entry] && stage_line_q[next_entry]
-      && stage_joins_q[next_entry] && !stage_void_q[aw_entry] && !stage_void_q[next_entry]
-      && !aborting;
+  assign merge = merge_phase && aw_pending && next_known && stage_line_q[aw_entry]
+      && stage_line_q[next_entry] && stage_joins_q[next_entry] && !stage_void_q[aw_entry]
+      && !stage_void_q[next_entry] && !aborting;
   assign aw_hold = merge_phase && stage_line_q[aw_entry] && !stage_complete_q[aw_entry]
       && !next_known && (next_present || (phase_i != PHASE_SETTLE));
   assign merged_strb = stage_strb_q[aw_entry] | stage_strb_q[next_entry];
