@@ -4,19 +4,33 @@
 # picoseconds and femtofarads.
 
 # Clock
-# The ideal clock arrives at every register with the latency expected of the
-# clock tree. Layout swaps it for the propagated latency once the tree exists.
 create_clock -name clk -period 2500 [get_ports clk_i]
-set_clock_latency 600 [get_clocks clk]
 
 # Port clock
-# The register slices outside the engine share its clock source and a tree of
-# the same depth, so port delays refer to a virtual clock with that latency.
-# The latency is set as source latency, because plain latency on a virtual
-# clock is lost when the clocks become propagated. The engine has not been
-# laid out, so the value is the partitioner's slow-corner tree until it is.
-create_clock -name clk_port -period 2500
-set_clock_latency -source 600 [get_clocks clk_port]
+# The register slices outside the engine share its clock source and a tree
+# like its own, so every port delay counts from the clock pin of the last
+# reset synchronizer register, a leaf of that tree. Once the tree is built,
+# each corner times the ports against that pin's propagated latency at that
+# corner. Before it, the pin and every register see the ideal clock at the
+# edge. clk must not be given an ideal latency, because the timing engine
+# leaves it out at a reference pin.
+#
+# Synthesis times one corner with ideal clocks and reads no reference pin.
+# Where the timing engine has no scenes, the ports are therefore timed against
+# a virtual clock with the same latency as the registers. The engine has not
+# been laid out, so that latency is the partitioner's slow-corner tree.
+if {[llength [info commands get_scenes]] > 0} {
+  set port_clock_pin [get_pins -quiet {u_rst_sync.sync_q[1]*/CLK}]
+  if {[llength $port_clock_pin] != 1} {
+    error "port clock: the clock pin of u_rst_sync.sync_q\[1\] was not found"
+  }
+  set port_clock [list -clock clk -reference_pin $port_clock_pin]
+} else {
+  create_clock -name clk_port -period 2500
+  set_clock_latency 750 [get_clocks clk]
+  set_clock_latency -source 750 [get_clocks clk_port]
+  set port_clock [list -clock clk_port]
+}
 
 # Port groups
 set axil_inputs [get_ports {s_axil_*_i}]
@@ -24,32 +38,38 @@ set axil_outputs [get_ports {s_axil_*_o}]
 set axi_inputs [get_ports {m_axi_*_i}]
 set axi_outputs [get_ports {m_axi_*_o}]
 
+# Port budgets
+# A register slice outside the engine takes a fifth of the cycle for its
+# clock-to-output or setup time and its wire. The minimum input delay is the
+# fastest clock-to-output of a flip-flop at the fast corner (DFFHQNx1,
+# 32.2 ps), and the minimum output delay is the hold time of DFFHQNx1 at the
+# slow corner with a clock slew of 40 ps (28.6 ps), the larger of the two
+# corners.
+set max_port_delay 500
+set min_input_delay 32
+set min_output_delay -29
+
 # Register interface
-# Each AXI4-Lite channel is registered at the interconnect edge. A port is
-# given a fifth of the cycle for that register and its wire.
-set_input_delay -clock clk_port -max 500 $axil_inputs
-set_input_delay -clock clk_port -min 50 $axil_inputs
-set_output_delay -clock clk_port -max 500 $axil_outputs
-set_output_delay -clock clk_port -min -20 $axil_outputs
+set_input_delay {*}$port_clock -max $max_port_delay $axil_inputs
+set_input_delay {*}$port_clock -min $min_input_delay $axil_inputs
+set_output_delay {*}$port_clock -max $max_port_delay $axil_outputs
+set_output_delay {*}$port_clock -min $min_output_delay $axil_outputs
 
 # Memory interface
-# The AXI4 read and write ports end in register slices with the same budget.
-# The minimum delays are the fastest clock-to-output of the sender and the
-# hold time of the receiver.
-set_input_delay -clock clk_port -max 500 $axi_inputs
-set_input_delay -clock clk_port -min 50 $axi_inputs
-set_output_delay -clock clk_port -max 500 $axi_outputs
-set_output_delay -clock clk_port -min -20 $axi_outputs
+set_input_delay {*}$port_clock -max $max_port_delay $axi_inputs
+set_input_delay {*}$port_clock -min $min_input_delay $axi_inputs
+set_output_delay {*}$port_clock -max $max_port_delay $axi_outputs
+set_output_delay {*}$port_clock -min $min_output_delay $axi_outputs
 
 # Reset
 # The reset only feeds the reset synchronizer. Its release is timed like any
 # other input.
-set_input_delay -clock clk_port -max 500 [get_ports rst_ni]
-set_input_delay -clock clk_port -min 50 [get_ports rst_ni]
+set_input_delay {*}$port_clock -max $max_port_delay [get_ports rst_ni]
+set_input_delay {*}$port_clock -min $min_input_delay [get_ports rst_ni]
 
 # Interrupt
-set_output_delay -clock clk_port -max 500 [get_ports irq_o]
-set_output_delay -clock clk_port -min -20 [get_ports irq_o]
+set_output_delay {*}$port_clock -max $max_port_delay [get_ports irq_o]
+set_output_delay {*}$port_clock -min $min_output_delay [get_ports irq_o]
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]

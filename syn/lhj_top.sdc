@@ -4,26 +4,33 @@
 # standard-cell libraries, which are read first.
 
 # Clock
-# Until the clock tree is built, the clock reaches every register at the
-# latency that the tree is expected to have. The layout replaces this ideal
-# latency with the propagated one after the tree.
 create_clock -name clk -period 2500 [get_ports clk_i]
-set_clock_latency 600 [get_clocks clk]
 
 # Port clock
 # The register slices at the ports are clocked from the same source through a
-# tree like the block's own, so the port delays are given against a virtual
-# clock with that tree's latency. It is given as source latency because
-# latency without -source on a virtual clock is dropped once the clocks are
-# propagated.
+# tree like the block's own. Every port delay therefore counts from the clock
+# pin of the last reset synchronizer register, which is a leaf of that tree.
+# After the tree is built, each corner times the ports against the propagated
+# latency of that pin at that corner. Before it, the pin and every register
+# see the ideal clock at the edge. clk must not be given an ideal latency,
+# because the timing engine leaves it out at a reference pin.
 #
-# One latency has to serve both corners, while the tree is about twice as
-# slow at the slow corner as at the fast one. The value is the slow corner's
-# tree (589 to 606 ps in the contiguous layout), so that inputs, which fan out
-# widely, meet hold at both corners. Outputs are then padded for hold at the
-# fast corner, one short chain per port.
-create_clock -name clk_port -period 2500
-set_clock_latency -source 600 [get_clocks clk_port]
+# Synthesis times one corner with ideal clocks and reads no reference pin.
+# Where the timing engine has no scenes, the ports are therefore timed against
+# a virtual clock that reaches them with the same latency as the registers,
+# the slow corner's tree of the layout.
+if {[llength [info commands get_scenes]] > 0} {
+  set port_clock_pin [get_pins -quiet {u_rst_sync.sync_q[1]*/CLK}]
+  if {[llength $port_clock_pin] != 1} {
+    error "port clock: the clock pin of u_rst_sync.sync_q\[1\] was not found"
+  }
+  set port_clock [list -clock clk -reference_pin $port_clock_pin]
+} else {
+  create_clock -name clk_port -period 2500
+  set_clock_latency 750 [get_clocks clk]
+  set_clock_latency -source 750 [get_clocks clk_port]
+  set port_clock [list -clock clk_port]
+}
 
 # Port groups
 set axil_inputs [get_ports {s_axil_*_i}]
@@ -31,34 +38,39 @@ set axil_outputs [get_ports {s_axil_*_o}]
 set axi_inputs [get_ports {m_axi_*_i}]
 set axi_outputs [get_ports {m_axi_*_o}]
 
+# Port budgets
+# Each channel ends in a register slice outside the block, which takes a fifth
+# of the cycle for its clock-to-output or setup time and its wire. The minimum
+# input delay is the fastest clock-to-output of a flip-flop at the fast corner
+# (DFFHQNx1, 32.2 ps). The minimum output delay is the hold time of DFFHQNx1 at
+# the slow corner with a clock slew of 40 ps (28.6 ps), the larger of the two
+# corners.
+set max_port_delay 500
+set min_input_delay 32
+set min_output_delay -29
+
 # Host register interface
-# The AXI4-Lite interconnect registers every channel at its edge, so a port
-# gets the clock-to-output and wire time of that register (a fifth of the
-# cycle) and leaves the rest to the block.
-set_input_delay -clock clk_port -max 500 $axil_inputs
-set_input_delay -clock clk_port -min 50 $axil_inputs
-set_output_delay -clock clk_port -max 500 $axil_outputs
-set_output_delay -clock clk_port -min -20 $axil_outputs
+set_input_delay {*}$port_clock -max $max_port_delay $axil_inputs
+set_input_delay {*}$port_clock -min $min_input_delay $axil_inputs
+set_output_delay {*}$port_clock -max $max_port_delay $axil_outputs
+set_output_delay {*}$port_clock -min $min_output_delay $axil_outputs
 
 # Memory interface
-# The memory side ends in a register slice too, with the same budget. The
-# minimum input delay is the fastest clock-to-output of the sending register,
-# and the minimum output delay is the hold time of the receiving one.
-set_input_delay -clock clk_port -max 500 $axi_inputs
-set_input_delay -clock clk_port -min 50 $axi_inputs
-set_output_delay -clock clk_port -max 500 $axi_outputs
-set_output_delay -clock clk_port -min -20 $axi_outputs
+set_input_delay {*}$port_clock -max $max_port_delay $axi_inputs
+set_input_delay {*}$port_clock -min $min_input_delay $axi_inputs
+set_output_delay {*}$port_clock -max $max_port_delay $axi_outputs
+set_output_delay {*}$port_clock -min $min_output_delay $axi_outputs
 
 # Reset
 # The reset goes only into the reset synchronizer, which asserts
 # asynchronously. The delay keeps its release timed like any other input.
-set_input_delay -clock clk_port -max 500 [get_ports rst_ni]
-set_input_delay -clock clk_port -min 50 [get_ports rst_ni]
+set_input_delay {*}$port_clock -max $max_port_delay [get_ports rst_ni]
+set_input_delay {*}$port_clock -min $min_input_delay [get_ports rst_ni]
 
 # Interrupt
 # The interrupt controller samples the line with a register on this clock.
-set_output_delay -clock clk_port -max 500 [get_ports irq_o]
-set_output_delay -clock clk_port -min -20 [get_ports irq_o]
+set_output_delay {*}$port_clock -max $max_port_delay [get_ports irq_o]
+set_output_delay {*}$port_clock -min $min_output_delay [get_ports irq_o]
 
 # Drive and load
 # Inputs are driven by a small buffer and outputs drive about four gate inputs
