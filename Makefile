@@ -234,10 +234,13 @@ $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
 	@cat $(PNR_DIR)/$*/synth/summary.txt
 
 # Place and route
+# PNR_LAYOUT_STEP stops the flow after an earlier step of its own, such as cts.
+PNR_LAYOUT_STEP ?= finish
+
 $(addprefix pnr-layout-,$(BUILDS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
-	$(PNR_FLOW) finish > $(PNR_DIR)/$*/flow/flow.log 2>&1 \
+	$(PNR_FLOW) $(PNR_LAYOUT_STEP) > $(PNR_DIR)/$*/flow/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/$*/flow/flow.log >&2; exit 1; }
 
 # Read the layout reports

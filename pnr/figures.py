@@ -10,10 +10,11 @@ REPORTS = Path("flow/reports/asap7/lhj_top/base")
 LOGS = Path("flow/logs/asap7/lhj_top/base")
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+PORT_CHECKS = ("input hold", "output hold")
 
 COUNT_LINE = re.compile(r"^(cells|macros|routed nets|unrouted nets) (\d+)$")
 AREA_LINE = re.compile(r"^(cell area|macro area|die area) um2 (\d+\.\d+)$")
-CORNER_LINE = re.compile(r"^corner (\S+) (setup|hold)$")
+CORNER_LINE = re.compile(r"^corner (\S+) (setup|hold|input hold|output hold)$")
 SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
 DRC_LINE = re.compile(r"^\s*violation type:", re.IGNORECASE)
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?\s*$")
@@ -24,7 +25,7 @@ class ReportError(Exception):
 
 
 def read_figures(path):
-    """Read the counts and the worst slack of each corner and check"""
+    """Read the counts and the worst slack of each corner and check, ports included"""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     figures = {}
@@ -63,7 +64,7 @@ def read_figures(path):
         if name not in figures:
             raise ReportError(f"{path}: no line for {name}")
     for corner in CORNERS:
-        for check in CHECKS:
+        for check in CHECKS + PORT_CHECKS:
             values = slacks.get((corner, check))
             if not values:
                 raise ReportError(f"{path}: no {check} slack at corner {corner}")
@@ -133,6 +134,10 @@ def main():
         for corner in CORNERS:
             for check in CHECKS:
                 print(f"  worst {check:5s} slack {corner}  {figures[f'{check} {corner}']:.2f} ps")
+        for corner in CORNERS:
+            for check in PORT_CHECKS:
+                port = check.split()[0]
+                print(f"  worst hold slack of an {port} port {corner}  {figures[f'{check} {corner}']:.2f} ps")
         print(f"  router violations     {figures['drc']}")
         print(f"  unrouted nets         {figures['unrouted nets']} of {figures['unrouted nets'] + figures['routed nets']}")
         for line in read_times(folder / "times.txt"):
@@ -140,7 +145,7 @@ def main():
 
         # Check the requirements
         for corner in CORNERS:
-            for check in CHECKS:
+            for check in CHECKS + PORT_CHECKS:
                 if figures[f"{check} {corner}"] < 0:
                     failures.append(f"{name}: negative {check} slack at {corner}")
         if figures["drc"]:

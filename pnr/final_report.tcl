@@ -64,3 +64,15 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 1 -digits 2 >> $figures_file
   }
 }
+
+# Append the worst hold path from an input port and to an output port at each corner
+# The paths between registers hide the ports in the worst hold path of the block,
+# so the ports are reported on their own.
+foreach corner $::env(CORNERS) {
+  foreach {ports selection} [list input [list -from [all_inputs -no_clocks]] output [list -to [all_outputs]]] {
+    set handle [open $figures_file a]
+    puts $handle "corner $corner $ports hold"
+    close $handle
+    report_checks -path_delay min -corner $corner {*}$selection -group_path_count 1 -digits 2 >> $figures_file
+  }
+}
