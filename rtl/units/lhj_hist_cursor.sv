@@ -290,7 +290,9 @@ module lhj_hist_cursor
   `LHJ_ASSERT(
       OutstandingMatches_A,
       32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q) + 32'(s5_valid_q))
-  `LHJ_ASSERT(AddressNoWrap_A, s5_valid_q |-> !high_sum[HIGH_W])
+  // A line with no kept slot can address the line past a range that ends at 2^48, and flush
+  // drops it without using the address.
+  `LHJ_ASSERT(AddressNoWrap_A, s5_valid_q && (s5_meta_q || s5_keep_q != '0) |-> !high_sum[HIGH_W])
   `LHJ_ASSERT(HeadHasPrevious_A, head_accept |-> addr_req_i.part != '0)
   `LHJ_ASSERT(BankOfPart_A, accept |-> rmw_bank_o == part_bank(rmw_part_o))
   `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
