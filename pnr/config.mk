@@ -47,9 +47,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 # The macro columns and their channels set the core width, and the paged
-# build has 34 more macros than the contiguous one, so each build has its own
+# build has 18 more macros than the contiguous one, so each build has its own
 # utilization. The make rule sets PNR_BUILD.
-PNR_UTILIZATION_contiguous = 35
+PNR_UTILIZATION_contiguous = 34
 PNR_UTILIZATION_paged = 30
 export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_BUILD))
 export CORE_ASPECT_RATIO = 1
