@@ -322,7 +322,9 @@ for it. Metadata writes are not cut. In
 ``PHASE_DRAIN`` and ``PHASE_SETTLE`` it merges consecutive pieces that have the
 same line address (the tail of one partition and the held head of the next, or
 every piece of a small partition) into one write, which is a full line when the
-pieces cover it. Full lines go
+pieces cover it. Pieces of one line can also follow each other in the scatter
+pass when the output range overlaps the input, and they then go as separate
+writes with disjoint strobes. Full lines go
 out as 2-beat bursts. A partial line is a 1-beat burst when its bytes lie in one
 32-byte half and a 2-beat burst otherwise, with strobes for its valid slots. Up
 to 64 writes are in flight, each with its own AWID, and a slot is freed in the
