@@ -520,7 +520,7 @@ job does not complete or an assertion fires.
      - Contents
      - Covers
    * - ``overlap_in_place``
-     - 2,000 8-byte tuples with 32-bit radix keys at 1 bit and shift 0, with the output address equal to the 64-byte aligned input address and the metadata elsewhere. Tuples 0 to 999 have odd keys and tuples 1,000 to 1,999 even keys, so the first half is written over the second before the scatter pass reads it. Seed 1 runs on the fixed 120-cycle fabric and seed 2 (``+busy+1``) on the random 40 to 200 cycle fabric with backpressure.
+     - 2,000 8-byte tuples with 32-bit radix keys at 1 bit and shift 0, with the output address equal to the 64-byte aligned input address and the metadata elsewhere. Tuples 0 to 999 have odd keys and tuples 1,000 to 1,999 even keys, so the first half is written over the second before the scatter pass reads it. Seed 1 runs on the fixed 120-cycle fabric and seed 2 (``+busy+1``) on the random 40 to 200 cycle fabric with backpressure. Seed 3 (``+top+1``) places the input and output so that the output range ends exactly at 2^48, where the lines past partition 1's range address a line beyond the top of memory.
      - Validation, overlapping ranges
    * - ``overlap_random``
      - six jobs per seed (``+jobs+N``) of uniform keys with a random tuple size, key width, mode and shift, and 200 to 2,500 tuples (200 to 1,200 of 64 bytes). The first three jobs use 1 bit, 12 bits and 10 or 11 bits, and the others 1 to 12. The input starts at any byte, and the output is placed in turn at the input's line, one to four lines below it and at the line half way into the input. Jobs alternate between the fixed fabric and the random fabric with backpressure. Seeds 1 to 3.

@@ -343,14 +343,19 @@ void test_overlap_in_place(Harness& h) {
   const bool busy = h.plusarg("busy", 0) != 0;
   const RunOptions options = set_fabric(h, busy);
 
+  // With +top+1 the output range ends exactly at 2^48, so the lines past it
+  // address a line that does not exist
+  const bool top = h.plusarg("top", 0) != 0;
   lhj::Job j = make_job(h, 2000, LHJ_TUPLE_8, false, false, 1, 0);
   j.in_addr = (j.in_addr & ~uint64_t(63)) + kInputLead;
+  if (top) j.in_addr = (uint64_t(1) << 48) - j.in_bytes();
   j.out_addr = j.in_addr;
   write_odd_then_even(h, j, 1000);
 
   std::vector<std::string> findings;
   std::string finding;
-  const std::string label = format("in place, odd keys then even keys, %s", fabric_name(busy));
+  const std::string label =
+      format("in place%s, odd keys then even keys, %s", top ? " at the top of memory" : "", fabric_name(busy));
   if (keep_finding(findings, "", [&] { finding = run_overlapped(h, watch, j, label, options.slowdown); })) {
     if (!finding.empty()) findings.push_back(finding);
     keep_finding(findings, "clean job after the in-place job",
