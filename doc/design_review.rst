@@ -362,3 +362,60 @@ it, for the partitioner's and the engine's parameters (formal/README.rst, sectio
      - rule
      - The wires are named ``write_data`` and ``write_strb``, and the row of M23 names the new line text in ``lhj_regs_core``.
      - mutant M23
+
+Range bound of the scatter pass
+-------------------------------
+
+The contiguous build addressed every line from its partition's cursor without
+a bound, so a job whose output range overlaps its input could write outside
+the output range when its scatter pass read other keys than its count pass.
+The change that bounds each partition to its count-pass range (the room beside
+every cursor, the keep mask of each line, and the hold bit that fill takes from
+the prefix) was reviewed before it was built by a reviewer who had no part in
+it, with the requirements, the plan and the proposed change. Agreeing jobs at 8,
+16, 32 and 64-byte tuples and 1, 3, 4, 10 and 12 bits were worked through and
+keep their writes and metadata. Disagreeing jobs in which a partition gets more,
+fewer or no tuples in the scatter pass, a partition that was empty in the count
+pass, a count below the head size, a held head that never completes, a ring of
+two buffers with a held head, an emptied piece between two pieces of one line,
+a held head's read of the partition before it against that partition's last
+update, an abort mid-scatter, a length near 2^32 and the end offsets were
+found sound. The review also set two conditions that the design meets: the
+histogram pass adds without the bound, and the prefix forms the room from the
+count and not from the start offset, so that no add waits for another. Case O5
+was found at integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - 2,000 tuples of 8 bytes at 1 bit, the output at the input address, tuples 0 to 999 with odd keys and 1,000 to 1,999 with even keys. The scatter pass writes partition 1 over input tuples 1,000 to 1,999 before it reads them, sees 2,000 tuples of partition 1, and writes about 8,000 bytes past the output range. ``MergeDisjoint_A`` of flush and ``EndsNeverFall_A`` of meta fire in other such jobs.
+     - out-of-range write
+     - Each cursor entry holds the room left in its partition's count-pass range beside the cursor. A line takes at most the room, and hist returns a keep mask of the slots of the taken tuples, to which flush cuts the line's strobes. A line with no slot left is retired without a write. Fill holds a completed head only for the partitions that the prefix marks, so the cursor and the slots of fill agree.
+     - top ``overlap_in_place``, ``overlap_random``; fill ``unheld_3``, ``unheld_8``, ``unheld_11``, ``unheld_single``, ``abort_unheld``
+   * - O2
+     - 4,096 partitions. A cursor entry of two 32-bit fields no longer folds two entries into one row of ``fakeregfile_128x64``, so a bank takes four macros instead of two.
+     - area
+     - None. The bound needs the cursor and the end of the range for every partition, and no 32-bit encoding holds both. The counter table is 32 KB against the 16 KB of the requirements, and the README lists it.
+     - ``make synth`` (macro count)
+   * - O3
+     - The hold bit placed in the fill state, which is exactly 16 bits, would fold only two states into a row of ``fakeregfile_128x64`` and double the fill-state macros.
+     - area
+     - The bit is a flop per partition beside the held and non-empty bits of each bank, read with the head entry's partition.
+     - ``make synth`` (macro count); fill ``unheld_*``
+   * - O4
+     - The output range ends exactly at 2^48, which is legal, and the output lies over the input. Once partition 1 has no room, its next line sits at the end of the range, and its line address wraps past 2^48, so ``AddressNoWrap_A`` fires on a legal job.
+     - false assertion
+     - A line with an empty keep mask is left out of the wrap check. Flush retires such a line without using or comparing its address.
+     - top ``overlap_in_place`` seed 3 (``+top+1``)
+   * - O5
+     - ``overlap_random`` seed 1, 32-byte tuples at 12 bits with the output lines below the input. In the scatter pass the last line of one partition and the first of the next both address the line that holds the boundary, and flush merged them outside the drain, where ``MergeInDrain_A`` fired.
+     - false assertion
+     - Flush merges pieces of one line only in ``PHASE_DRAIN`` and ``PHASE_SETTLE``. Elsewhere the two pieces go as separate writes with disjoint strobes, which only an overlapping job produces.
+     - top ``overlap_random`` seed 1
