@@ -415,7 +415,7 @@ was found at integration.
      - A line with an empty keep mask is left out of the wrap check. Flush retires such a line without using or comparing its address.
      - top ``overlap_in_place`` seed 3 (``+top+1``)
    * - O5
-     - ``overlap_random`` seed 1, 32-byte tuples at 12 bits with the output lines below the input. In the scatter pass the last line of one partition and the first of the next both address the line that holds the boundary, and flush merged them outside the drain, where ``MergeInDrain_A`` fired.
+     - ``overlap_random`` seed 1, 32-byte tuples at 12 bits with the output lines below the input. In the scatter pass two consecutive lines had the same line address, which only a job whose passes disagree produces, and flush merged them outside the drain, where ``MergeInDrain_A`` fired.
      - false assertion
      - Flush merges pieces of one line only in ``PHASE_DRAIN`` and ``PHASE_SETTLE``. Elsewhere the two pieces go as separate writes with disjoint strobes, which only an overlapping job produces.
      - top ``overlap_random`` seed 1
