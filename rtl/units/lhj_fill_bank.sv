@@ -423,13 +423,17 @@ module lhj_fill_bank
   end
 
   // Register the write
+  // The hold flag is reset because the paged build never holds a head, and an unreset register
+  // that only ever loads zero would be taken as a constant of unknown power-up value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_valid_q <= 1'b0;
+      e2_hold_q  <= 1'b0;
     end else if (flush_i) begin
       e2_valid_q <= 1'b0;
     end else begin
       e2_valid_q <= go;
+      if (go) e2_hold_q <= hold;
     end
   end
 
@@ -446,7 +450,6 @@ module lhj_fill_bank
       e2_write_q <= first_columns | spill_columns;
       e2_spill_q <= spill_columns;
       e2_complete_q <= completes && !hold;
-      e2_hold_q <= hold;
       e2_nonempty_q <= (state_next.next_slot != (state_next.held ? '0 : state_next.line_start));
       e2_event_q.part <= head_entry.part;
       e2_event_q.row <= rows.current;

@@ -145,13 +145,23 @@ module lhj_fill_drain
   assign found_part = PART_W'(word_chunk_q) << CHUNK_W | PART_W'(found_index);
 
   // Load a chunk or clear the line just issued
+  // The held word is reset because the paged build holds no head, and an unreset register that
+  // only ever loads zero would be taken as a constant of unknown power-up value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_word_q <= '0;
+    end else if (load) begin
+      held_word_q <= held_chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
+    end else if (issue) begin
+      held_word_q[found_index] <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load) begin
-      held_word_q <= held_chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
       nonempty_word_q <= nonempty_chunks[next_chunk_q[CHUNK_INDEX_W-1:0]];
       word_chunk_q <= next_chunk_q[CHUNK_INDEX_W-1:0];
     end else if (issue) begin
-      held_word_q[found_index] <= 1'b0;
       if (!found_head) nonempty_word_q[found_index] <= 1'b0;
     end
     stage_part_q[0] <= found_part;
