@@ -60,6 +60,7 @@ module lhj_hist_bank
   logic                         short_room;
   logic          [AMOUNT_W-1:0] take;
   logic          [     LEN_W:0] sum;
+  logic          [     LEN_W:0] limit;
   logic          [     LEN_W:0] room_left;
   cursor_entry_t                next;
   logic                         rmw_write;
@@ -115,17 +116,19 @@ module lhj_hist_bank
   end
 
   // Clip a bounded amount to the room
-  // The amount is narrow, so the room only needs its upper bits zero and its low bits below the
-  // amount, and the two adds below start without a wide compare in front of them.
-  assign short_room = (base.room[LEN_W-1:AMOUNT_W] == '0)
+  // Both outcomes are added in parallel and the clip only selects between them, which keeps the
+  // compare off the carry chains. The room is short only when its upper bits are zero and its low
+  // bits lie below the narrow amount.
+  assign short_room = s2_bound_q && (base.room[LEN_W-1:AMOUNT_W] == '0)
       && (base.room[AMOUNT_W-1:0] < s2_amount_q);
-  assign take = (s2_bound_q && short_room) ? base.room[AMOUNT_W-1:0] : s2_amount_q;
+  assign take = short_room ? base.room[AMOUNT_W-1:0] : s2_amount_q;
 
   // Advance the cursor and spend the room
-  assign sum = {1'b0, base.cursor} + (LEN_W + 1)'(take);
-  assign room_left = {1'b0, base.room} - (LEN_W + 1)'(s2_bound_q ? take : '0);
-  assign next.cursor = sum[LEN_W-1:0];
-  assign next.room = room_left[LEN_W-1:0];
+  assign sum = {1'b0, base.cursor} + (LEN_W + 1)'(s2_amount_q);
+  assign limit = {1'b0, base.cursor} + {1'b0, base.room};
+  assign room_left = {1'b0, base.room} - (LEN_W + 1)'(s2_bound_q ? s2_amount_q : '0);
+  assign next.cursor = short_room ? limit[LEN_W-1:0] : sum[LEN_W-1:0];
+  assign next.room = short_room ? '0 : room_left[LEN_W-1:0];
 
   assign rmw_write = s2_valid_q && s2_write_q;
   assign rmw_valid_o = s2_valid_q;
@@ -157,9 +160,10 @@ module lhj_hist_bank
 
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
-  `LHJ_ASSERT(CountNoWrap_A, rmw_write |-> !sum[LEN_W])
+  `LHJ_ASSERT(CountNoWrap_A, rmw_write && !short_room |-> !sum[LEN_W])
   `LHJ_ASSERT(TakeWithinAmount_A, s2_valid_q |-> take <= s2_amount_q)
-  `LHJ_ASSERT(RoomNoWrap_A, rmw_write |-> !room_left[LEN_W])
+  `LHJ_ASSERT(RoomNoWrap_A, rmw_write && !short_room |-> !room_left[LEN_W])
+  `LHJ_ASSERT(LimitNoWrap_A, rmw_write && short_room |-> !limit[LEN_W])
   `LHJ_ASSERT(
       CursorWithinLimit_A,
       rmw_write && s2_bound_q |-> (LEN_W + 1)'(next.cursor) + (LEN_W + 1)'(next.room) == (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(base.room))
