@@ -36,38 +36,38 @@ module lhj_hist_bank
   localparam int unsigned ENTRY_W = $bits(cursor_entry_t);
 
   // Request stages
-  logic                         s1_valid_q;
-  logic          [   ROW_W-1:0] s1_row_q;
-  logic          [AMOUNT_W-1:0] s1_amount_q;
-  logic                         s1_write_q;
-  logic                         s1_bound_q;
-  logic                         s2_valid_q;
-  logic          [   ROW_W-1:0] s2_row_q;
-  logic          [AMOUNT_W-1:0] s2_amount_q;
-  logic                         s2_write_q;
-  logic                         s2_bound_q;
-  logic                         s2_near_q;
-  logic                         s2_far_q;
+  logic                             s1_valid_q;
+  logic          [       ROW_W-1:0] s1_row_q;
+  logic          [    AMOUNT_W-1:0] s1_amount_q;
+  logic                             s1_write_q;
+  logic                             s1_bound_q;
+  logic                             s2_valid_q;
+  logic          [       ROW_W-1:0] s2_row_q;
+  logic          [    AMOUNT_W-1:0] s2_amount_q;
+  logic                             s2_write_q;
+  logic                             s2_bound_q;
+  logic                             s2_near_q;
+  logic                             s2_far_q;
 
   // Writes of the last two cycles
-  logic                         near_valid_q;
-  logic          [   ROW_W-1:0] near_row_q;
-  cursor_entry_t                near_value_q;
-  cursor_entry_t                far_value_q;
+  logic                             near_valid_q;
+  logic          [       ROW_W-1:0] near_row_q;
+  cursor_entry_t                    near_value_q;
+  cursor_entry_t                    far_value_q;
 
-  cursor_entry_t                ram_rdata;
-  cursor_entry_t                base;
-  logic                         short_room;
-  logic          [AMOUNT_W-1:0] take;
-  logic          [     LEN_W:0] sum;
-  logic          [     LEN_W:0] limit;
-  logic          [     LEN_W:0] room_left;
-  cursor_entry_t                next;
-  logic                         rmw_write;
-  logic                         ram_read;
-  logic                         ram_write;
-  logic          [   ROW_W-1:0] ram_waddr;
-  cursor_entry_t                ram_wdata;
+  cursor_entry_t                    ram_rdata;
+  cursor_entry_t                    base;
+  logic                             short_room;
+  logic          [    AMOUNT_W-1:0] take;
+  logic          [      AMOUNT_W:0] low_sum;
+  logic          [LEN_W-AMOUNT_W:0] upper_step;
+  logic          [         LEN_W:0] room_left;
+  cursor_entry_t                    next;
+  logic                             rmw_write;
+  logic                             ram_read;
+  logic                             ram_write;
+  logic          [       ROW_W-1:0] ram_waddr;
+  cursor_entry_t                    ram_wdata;
 
   // Advance the request stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,18 +116,24 @@ module lhj_hist_bank
   end
 
   // Clip a bounded amount to the room
-  // Both outcomes are added in parallel and the clip only selects between them, which keeps the
-  // compare off the carry chains. The room is short only when its upper bits are zero and its low
-  // bits lie below the narrow amount.
+  // The room is short only when its upper bits are zero and its low bits lie below the narrow
+  // amount, so the compare and the clip reach only the low bits of the cursor add.
   assign short_room = s2_bound_q && (base.room[LEN_W-1:AMOUNT_W] == '0)
       && (base.room[AMOUNT_W-1:0] < s2_amount_q);
   assign take = short_room ? base.room[AMOUNT_W-1:0] : s2_amount_q;
 
-  // Advance the cursor and spend the room
-  assign sum = {1'b0, base.cursor} + (LEN_W + 1)'(s2_amount_q);
-  assign limit = {1'b0, base.cursor} + {1'b0, base.room};
+  // Advance the cursor by the take
+  // The upper bits are incremented beside the narrow add and selected by its carry, so that the
+  // clip does not sit in front of a carry chain, which synthesis would otherwise build.
+  assign low_sum = {1'b0, base.cursor[AMOUNT_W-1:0]} + {1'b0, take};
+  assign upper_step = {1'b0, base.cursor[LEN_W-1:AMOUNT_W]} + 1'b1;
+  assign next.cursor = {
+    low_sum[AMOUNT_W] ? upper_step[LEN_W-AMOUNT_W-1:0] : base.cursor[LEN_W-1:AMOUNT_W],
+    low_sum[AMOUNT_W-1:0]
+  };
+
+  // Spend the room, all of it when short
   assign room_left = {1'b0, base.room} - (LEN_W + 1)'(s2_bound_q ? s2_amount_q : '0);
-  assign next.cursor = short_room ? limit[LEN_W-1:0] : sum[LEN_W-1:0];
   assign next.room = short_room ? '0 : room_left[LEN_W-1:0];
 
   assign rmw_write = s2_valid_q && s2_write_q;
@@ -160,10 +166,9 @@ module lhj_hist_bank
 
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
-  `LHJ_ASSERT(CountNoWrap_A, rmw_write && !short_room |-> !sum[LEN_W])
+  `LHJ_ASSERT(CountNoWrap_A, rmw_write && low_sum[AMOUNT_W] |-> !upper_step[LEN_W-AMOUNT_W])
   `LHJ_ASSERT(TakeWithinAmount_A, s2_valid_q |-> take <= s2_amount_q)
   `LHJ_ASSERT(RoomNoWrap_A, rmw_write && !short_room |-> !room_left[LEN_W])
-  `LHJ_ASSERT(LimitNoWrap_A, rmw_write && short_room |-> !limit[LEN_W])
   `LHJ_ASSERT(
       CursorWithinLimit_A,
       rmw_write && s2_bound_q |-> (LEN_W + 1)'(next.cursor) + (LEN_W + 1)'(next.room) == (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(base.room))
