@@ -106,6 +106,15 @@ void split_groups(std::vector<Group>& groups, Random& random, uint32_t part, uns
   }
 }
 
+// Feed a partition's tuples in runs of 1 to max_run
+void feed_runs(std::vector<Group>& groups, Random& random, uint32_t part, unsigned count, unsigned max_run) {
+  while (count > 0) {
+    unsigned run = std::min<unsigned>(count, unsigned(random.range(1, max_run)));
+    groups.push_back({part, run});
+    count -= run;
+  }
+}
+
 void append_groups(Job& job, const std::vector<Group>& groups) {
   for (const Group& group : groups) job.tuples.insert(job.tuples.end(), group.tuples, group.part);
 }
@@ -208,12 +217,7 @@ Job shaped_job(Random& random, unsigned bits, unsigned tuple_bytes, const std::s
     }
     start_lanes += uint64_t(count) * lanes_per_tuple;
 
-    // Feed the partition in runs
-    while (count > 0) {
-      unsigned run = std::min<unsigned>(count, unsigned(random.range(1, shapes.max_run)));
-      groups.push_back({part, run});
-      count -= run;
-    }
+    feed_runs(groups, random, part, count, shapes.max_run);
   }
   shuffle(groups, random);
   append_groups(job, groups);
@@ -262,12 +266,7 @@ Job counted_job(Random& random, unsigned bits, unsigned tuple_bytes, const std::
     job.counted[part] = counted;
     start_lanes += uint64_t(counted) * lanes_per_tuple;
 
-    // Feed the partition in runs
-    while (count > 0) {
-      unsigned run = std::min<unsigned>(count, unsigned(random.range(1, shapes.max_run)));
-      groups.push_back({part, run});
-      count -= run;
-    }
+    feed_runs(groups, random, part, count, shapes.max_run);
   }
   shuffle(groups, random);
   append_groups(job, groups);
