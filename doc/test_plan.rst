@@ -526,7 +526,7 @@ job does not complete or an assertion fires.
      - six jobs per seed (``+jobs+N``) of uniform keys with a random tuple size, key width, mode and shift, and 200 to 2,500 tuples (200 to 1,200 of 64 bytes). The first three jobs use 1 bit, 12 bits and 10 or 11 bits, and the others 1 to 12. The input starts at any byte, and the output is placed in turn at the input's line, one to four lines below it and at the line half way into the input. Jobs alternate between the fixed fabric and the random fabric with backpressure. Seeds 1 to 3.
      - Validation, overlapping ranges
    * - ``overlap_paged``
-     - paged build. Three jobs (8-byte tuples at 1 bit with odd keys in the first half and even keys in the second on 4 KB pages, a 16-byte hash job at 4 bits on 8 KB pages with backpressure, and 64-byte tuples at 3 bits on 4 KB pages), each with the aligned pages over its input at the head of the ring and enough other pages behind them for any split of its tuples. Each must complete ``OK`` with its length, write only in the pages it took and its directory (``lhj::check_paged_bounds``), and leave ``PAGE_COUNT`` as the ring mirror gives it. The pages left over are discarded before the clean job.
+     - paged build. Three jobs (8-byte tuples at 1 bit with odd keys in the first half and even keys in the second on 4 KB pages, a 16-byte hash job at 4 bits on 8 KB pages with backpressure, and 64-byte tuples at 3 bits on 4 KB pages), each with the aligned pages over its input at the head of the ring and enough other pages behind them for any split of its tuples. Each must complete ``OK`` with its length, write only in the pages it took and its directory (``lhj::check_paged_bounds``), and leave ``PAGE_COUNT`` as the ring mirror gives it. The pages left over are discarded before the clean job. The interface specification only asks that pages not overlap the input and gives no outcome when they do, so this test holds the paged build to the outcome that it gives for overlapping ranges of the contiguous build.
      - Validation, paged build
 
 Constrained-random regression
