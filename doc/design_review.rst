@@ -382,8 +382,8 @@ a held head's read of the partition before it against that partition's last
 update, an abort mid-scatter, a length near 2^32 and the end offsets were
 found sound. The review also set two conditions that the design meets: the
 histogram pass adds without the bound, and the prefix forms the room from the
-count and not from the start offset, so that no add waits for another. Case O5
-was found at integration.
+count and not from the start offset, so that no add waits for another. Cases
+O5 to O7 were found at integration.
 
 .. list-table::
    :header-rows: 1
@@ -419,3 +419,13 @@ was found at integration.
      - false assertion
      - Flush merges pieces of one line only in ``PHASE_DRAIN`` and ``PHASE_SETTLE``. Elsewhere the two pieces go as separate writes with disjoint strobes, which only an overlapping job produces.
      - top ``overlap_random`` seed 1
+   * - O6
+     - The contiguous build synthesized whole (``make synth``). The bounded update put the room compare and the take in front of the cursor's 32-bit add inside the one-cycle forwarding loop of a cursor bank, and the forwarding select now fans out to 64 bits, so the bank's write data missed 2.5 ns by 207.1 ps.
+     - timing failure
+     - The cursor's upper bits are incremented beside a 4-bit add of the take and selected by its carry, and the room is stepped the same way, which gives -168.2 ps. The rest lies in the select's fan-out, which the layout buffers. Both layouts meet the clock, and the README lists the synthesis miss.
+     - ``make synth``; ``make pnr``; proof ``hist_bank_rows2``, ``hist_bank_rows4``
+   * - O7
+     - The paged build synthesized whole. It sends no first slots, so fill's hold flag and the drain's held word only ever load zero, and synthesis refused these registers without a reset as constants of unknown power-up value.
+     - build failure
+     - Both registers are reset.
+     - ``make synth``
