@@ -403,6 +403,12 @@ class WrittenSet {
     return addr + size;
   }
 
+  // First address of [addr, addr + size) that was written, or addr + size
+  uint64_t first_written(uint64_t addr, uint64_t size) const {
+    auto it = std::lower_bound(bytes_.begin(), bytes_.end(), addr);
+    return (it != bytes_.end() && *it < addr + size) ? *it : addr + size;
+  }
+
  private:
   std::vector<uint64_t> bytes_;
 };
@@ -589,6 +595,13 @@ PagedCheck check_paged(const Job& submitted, const Expected& expected, const Spa
                                              " (tuple " + std::to_string(uint64_t(k) * capacity + slot) +
                                              " of the partition)");
       }
+
+      // Check that no byte after the page's last tuple was written, because strobes cover exactly the tuple bytes
+      const uint64_t tail_addr = data_addr + data_bytes;
+      const uint64_t page_end = page_addr + job.page_bytes();
+      const uint64_t stray = bytes.first_written(tail_addr, page_end - tail_addr);
+      if (stray != page_end)
+        findings.add(stray, where + ": byte " + hex_text(stray) + " after the page's last tuple written");
 
       if (flags & kPageFlagLast) {
         if (!last) findings.add(page_addr + 14, where + ": chain ends after " + std::to_string(k + 1) + " of " +
