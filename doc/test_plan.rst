@@ -492,8 +492,8 @@ Overlapping ranges
 ------------------
 
 The input, output and metadata ranges of a job must not overlap. When they do,
-the interface specification leaves the contents of the output and metadata
-ranges undefined, but the job must still complete with ``OK`` and its length as
+the section Validation of the interface specification leaves the contents of
+the output and metadata ranges undefined, but the job must still complete with ``OK`` and its length as
 the count, and must write no byte outside those ranges. The contiguous build
 reads the input twice, so when the output lies over the input the scatter pass
 can read keys that the count pass never saw.
@@ -507,8 +507,9 @@ AW and last W handshakes. An overlapping job is also checked for its record,
 for its two read passes, and for every tuple that it writes to the output range
 lying in the range that the count pass gives the partition of its written key.
 The contents are not compared. An RTL assertion fails the test with the name of
-the job that was running, and after each overlapping job a clean job of the same
-format runs on separate ranges and is checked byte for byte against the model.
+the job that was running. After each overlapping job a clean job runs on
+separate ranges, with the same format in the contiguous build, and is checked
+byte for byte against the model.
 A test runs all its jobs and fails at its end with the first finding, unless a
 job does not complete or an assertion fires.
 
