@@ -182,9 +182,10 @@ package lhj_pkg;
   } slot_init_t;
 
   // Counter bank entry of the contiguous build
-  // The cursor plus the room is the end of the partition's range in the count pass.
+  // The limit is the end of the partition's range in the count pass, and the cursor never
+  // passes it in the scatter pass.
   typedef struct packed {
-    logic [LEN_W-1:0] room;
+    logic [LEN_W-1:0] limit;
     logic [LEN_W-1:0] cursor;
   } cursor_entry_t;
 

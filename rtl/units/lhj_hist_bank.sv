@@ -21,7 +21,6 @@ module lhj_hist_bank
     input  logic                         rmw_bound_i,
     output logic                         rmw_valid_o,
     output cursor_entry_t                rmw_base_o,
-    output logic          [AMOUNT_W-1:0] rmw_take_o,
     output logic                         busy_o,
 
     // Plain access
@@ -34,40 +33,53 @@ module lhj_hist_bank
 );
 
   localparam int unsigned ENTRY_W = $bits(cursor_entry_t);
+  localparam int unsigned TOTAL_W = AMOUNT_W + 1;
 
   // Request stages
-  logic                             s1_valid_q;
-  logic          [       ROW_W-1:0] s1_row_q;
-  logic          [    AMOUNT_W-1:0] s1_amount_q;
-  logic                             s1_write_q;
-  logic                             s1_bound_q;
-  logic                             s2_valid_q;
-  logic          [       ROW_W-1:0] s2_row_q;
-  logic          [    AMOUNT_W-1:0] s2_amount_q;
-  logic                             s2_write_q;
-  logic                             s2_bound_q;
-  logic                             s2_near_q;
-  logic                             s2_far_q;
+  logic                         s1_valid_q;
+  logic          [   ROW_W-1:0] s1_row_q;
+  logic          [AMOUNT_W-1:0] s1_amount_q;
+  logic                         s1_write_q;
+  logic                         s1_bound_q;
+  logic                         s2_valid_q;
+  logic          [   ROW_W-1:0] s2_row_q;
+  logic          [AMOUNT_W-1:0] s2_amount_q;
+  logic                         s2_write_q;
+  logic                         s2_bound_q;
+  logic                         s2_near_q;
+  logic                         s2_far_q;
 
   // Writes of the last two cycles
-  logic                             near_valid_q;
-  logic          [       ROW_W-1:0] near_row_q;
-  cursor_entry_t                    near_value_q;
-  cursor_entry_t                    far_value_q;
+  logic                         near_valid_q;
+  logic          [   ROW_W-1:0] near_row_q;
+  logic          [   LEN_W-1:0] near_cursor_q;
+  logic          [   LEN_W-1:0] far_cursor_q;
+  logic          [   LEN_W-1:0] near_limit_q;
+  logic          [   LEN_W-1:0] near_base_q;
+  logic          [ TOTAL_W-1:0] near_total_q;
+  logic                         near_bound_q;
+  logic          [   LEN_W-1:0] far_next_q;
 
-  cursor_entry_t                    ram_rdata;
-  cursor_entry_t                    base;
-  logic                             short_room;
-  logic          [    AMOUNT_W-1:0] take;
-  logic          [      AMOUNT_W:0] low_sum;
-  logic          [LEN_W-AMOUNT_W:0] upper_step;
-  logic          [         LEN_W:0] room_left;
-  cursor_entry_t                    next;
-  logic                             rmw_write;
-  logic                             ram_read;
-  logic                             ram_write;
-  logic          [       ROW_W-1:0] ram_waddr;
-  cursor_entry_t                    ram_wdata;
+  cursor_entry_t                ram_rdata;
+  cursor_entry_t                base;
+  logic          [   LEN_W-1:0] near_next;
+  logic          [   LEN_W-1:0] ram_next;
+  logic          [   LEN_W-1:0] next_cursor;
+  cursor_entry_t                next;
+  logic                         rmw_write;
+  logic                         ram_read;
+  logic                         ram_write;
+  logic          [   ROW_W-1:0] ram_waddr;
+  cursor_entry_t                ram_wdata;
+
+  // Advance a cursor, up to the limit when bound
+  // A cursor already past its limit, which no prefix writes, advances by the whole amount.
+  function automatic logic [LEN_W-1:0] advance(logic [LEN_W-1:0] cursor, logic [TOTAL_W-1:0] amount,
+                                               logic [LEN_W-1:0] limit, logic bound);
+    logic [LEN_W-1:0] room;
+    room = limit - cursor;
+    return (bound && room < LEN_W'(amount)) ? limit : cursor + LEN_W'(amount);
+  endfunction
 
   // Advance the request stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,46 +112,56 @@ module lhj_hist_bank
     s2_near_q <= rmw_write && (s1_row_q == s2_row_q);
     s2_far_q <= near_valid_q && (s1_row_q == near_row_q);
     near_row_q <= s2_row_q;
-    near_value_q <= next;
-    far_value_q <= near_value_q;
+    near_cursor_q <= next_cursor;
+    far_cursor_q <= near_cursor_q;
   end
 
-  // Take the newest value of the row
+  // Take the newest cursor of the row
+  // No update changes a limit, so the limit always comes from the RAM.
   always_comb begin
+    base.limit = ram_rdata.limit;
     if (s2_near_q) begin
-      base = near_value_q;
+      base.cursor = near_cursor_q;
     end else if (s2_far_q) begin
-      base = far_value_q;
+      base.cursor = far_cursor_q;
     end else begin
-      base = ram_rdata;
+      base.cursor = ram_rdata.cursor;
     end
   end
 
-  // Clip a bounded amount to the room
-  // The room is short only when its upper bits are zero and its low bits lie below the narrow
-  // amount, so the compare and the clip reach only the low bits of the cursor add.
-  assign short_room = s2_bound_q && (base.room[LEN_W-1:AMOUNT_W] == '0)
-      && (base.room[AMOUNT_W-1:0] < s2_amount_q);
-  assign take = short_room ? base.room[AMOUNT_W-1:0] : s2_amount_q;
+  // Prepare the next cursor of each forwarded request a cycle ahead
+  // Two updates of one row in a row are one update by the sum of their amounts, so the request
+  // behind a write starts again from that write's base. The request two behind a write advances
+  // the written cursor here. Neither update then follows the forwarding select, which drives
+  // the whole cursor.
+  always_ff @(posedge clk_i) begin
+    near_limit_q <= ram_rdata.limit;
+    near_base_q  <= base.cursor;
+    near_total_q <= TOTAL_W'(s2_amount_q) + TOTAL_W'(s1_amount_q);
+    near_bound_q <= s2_bound_q;
+    far_next_q   <= advance(near_cursor_q, TOTAL_W'(s1_amount_q), near_limit_q, s1_bound_q);
+  end
 
-  // Advance the cursor by the take
-  // The upper bits are incremented beside the narrow add and selected by its carry, so that the
-  // clip does not sit in front of a carry chain, which synthesis would otherwise build.
-  assign low_sum = {1'b0, base.cursor[AMOUNT_W-1:0]} + {1'b0, take};
-  assign upper_step = {1'b0, base.cursor[LEN_W-1:AMOUNT_W]} + 1'b1;
-  assign next.cursor = {
-    low_sum[AMOUNT_W] ? upper_step[LEN_W-AMOUNT_W-1:0] : base.cursor[LEN_W-1:AMOUNT_W],
-    low_sum[AMOUNT_W-1:0]
-  };
+  // Select the next cursor
+  assign near_next = advance(near_base_q, near_total_q, near_limit_q, s2_bound_q);
+  assign ram_next  = advance(ram_rdata.cursor, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
 
-  // Spend the room, all of it when short
-  assign room_left = {1'b0, base.room} - (LEN_W + 1)'(s2_bound_q ? s2_amount_q : '0);
-  assign next.room = short_room ? '0 : room_left[LEN_W-1:0];
+  always_comb begin
+    if (s2_near_q) begin
+      next_cursor = near_next;
+    end else if (s2_far_q) begin
+      next_cursor = far_next_q;
+    end else begin
+      next_cursor = ram_next;
+    end
+  end
+
+  assign next.limit = ram_rdata.limit;
+  assign next.cursor = next_cursor;
 
   assign rmw_write = s2_valid_q && s2_write_q;
   assign rmw_valid_o = s2_valid_q;
   assign rmw_base_o = base;
-  assign rmw_take_o = take;
   assign busy_o = s1_valid_q || s2_valid_q;
   assign rdata_o = ram_rdata;
 
@@ -164,14 +186,21 @@ module lhj_hist_bank
       .wdata_i(ram_wdata)
   );
 
+  // Expected update, from the forwarded base
+  logic [LEN_W:0] wide_sum;
+  logic [LEN_W:0] expected;
+
+  assign wide_sum = (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(s2_amount_q);
+  assign expected = (s2_bound_q && wide_sum > (LEN_W + 1)'(base.limit)) ? (LEN_W + 1)'(base.limit)
+      : wide_sum;
+
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
-  `LHJ_ASSERT(CountNoWrap_A, rmw_write && low_sum[AMOUNT_W] |-> !upper_step[LEN_W-AMOUNT_W])
-  `LHJ_ASSERT(TakeWithinAmount_A, s2_valid_q |-> take <= s2_amount_q)
-  `LHJ_ASSERT(RoomNoWrap_A, rmw_write && !short_room |-> !room_left[LEN_W])
+  `LHJ_ASSERT(CountNoWrap_A, rmw_write && !s2_bound_q |-> !wide_sum[LEN_W])
+  `LHJ_ASSERT(NearSameBound_A, s2_valid_q && s2_near_q |-> s2_bound_q == near_bound_q)
   `LHJ_ASSERT(
-      CursorWithinLimit_A,
-      rmw_write && s2_bound_q |-> (LEN_W + 1)'(next.cursor) + (LEN_W + 1)'(next.room) == (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(base.room))
+      NextFromBase_A,
+      rmw_write && (!s2_bound_q || base.cursor <= base.limit) |-> (LEN_W + 1)'(next.cursor) == expected)
   `LHJ_ASSERT_KNOWN(RmwKnown_A, rmw_valid_i, {rmw_row_i, rmw_amount_i, rmw_write_i, rmw_bound_i})
   `LHJ_ASSERT_KNOWN(BaseKnown_A, rmw_write, base)
 

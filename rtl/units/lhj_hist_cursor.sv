@@ -35,13 +35,12 @@ module lhj_hist_cursor
     output logic [ LEN_W-1:0] meta_rsp_offset_o,
 
     // Counter banks
-    output logic                                       rmw_valid_o,
-    output logic          [  PART_W-1:0]               rmw_part_o,
-    output logic          [  BANK_W-1:0]               rmw_bank_o,
-    output logic          [AMOUNT_W-1:0]               rmw_amount_o,
-    output logic                                       rmw_write_o,
-    input  cursor_entry_t [   BANKS-1:0]               base_i,
-    input  logic          [   BANKS-1:0][AMOUNT_W-1:0] take_i,
+    output logic                         rmw_valid_o,
+    output logic          [  PART_W-1:0] rmw_part_o,
+    output logic          [  BANK_W-1:0] rmw_bank_o,
+    output logic          [AMOUNT_W-1:0] rmw_amount_o,
+    output logic                         rmw_write_o,
+    input  cursor_entry_t [   BANKS-1:0] base_i,
 
     output logic idle_o
 );
@@ -65,20 +64,22 @@ module lhj_hist_cursor
   logic                              s1_meta_q;
   logic                              s1_head_q;
   logic          [       BANK_W-1:0] s1_bank_q;
+  logic          [     AMOUNT_W-1:0] s1_amount_q;
   logic                              s2_valid_q;
   logic                              s2_meta_q;
   logic                              s2_head_q;
   logic          [       BANK_W-1:0] s2_bank_q;
+  logic          [     AMOUNT_W-1:0] s2_amount_q;
   logic                              s3_valid_q;
   logic                              s3_meta_q;
   logic                              s3_head_q;
   cursor_entry_t                     s3_base_q;
-  logic          [     AMOUNT_W-1:0] s3_take_q;
+  logic          [     AMOUNT_W-1:0] s3_amount_q;
   logic                              s4_valid_q;
   logic                              s4_meta_q;
   logic                              s4_head_q;
   logic          [        LEN_W-1:0] s4_offset_q;
-  logic          [        SLOTS-1:0] s4_keep_q;
+  logic          [     AMOUNT_W-1:0] s4_take_q;
   logic                              s5_valid_q;
   logic                              s5_meta_q;
   logic          [        LOW_W-1:0] s5_low_q;
@@ -93,6 +94,8 @@ module lhj_hist_cursor
   logic                              pop;
   logic          [              1:0] lanes_log2;
   logic          [        LEN_W-1:0] offset;
+  logic          [        LEN_W-1:0] room;
+  logic          [     AMOUNT_W-1:0] take;
   logic          [       SLOT_W-1:0] first_slot;
   logic          [        SLOTS-1:0] keep;
   logic          [ LINE_INDEX_W-1:0] operand;
@@ -194,39 +197,46 @@ module lhj_hist_cursor
     end
   end
 
-  // Take the entry and the take from the bank
+  // Take the entry from the bank
   always_ff @(posedge clk_i) begin
-    s1_meta_q <= meta_accept;
-    s1_head_q <= head_accept;
-    s1_bank_q <= rmw_bank_o;
-    s2_meta_q <= s1_meta_q;
-    s2_head_q <= s1_head_q;
-    s2_bank_q <= s1_bank_q;
-    s3_meta_q <= s2_meta_q;
-    s3_head_q <= s2_head_q;
-    s3_base_q <= base_i[s2_bank_q];
-    s3_take_q <= take_i[s2_bank_q];
+    s1_meta_q   <= meta_accept;
+    s1_head_q   <= head_accept;
+    s1_bank_q   <= rmw_bank_o;
+    s1_amount_q <= rmw_amount_o;
+    s2_meta_q   <= s1_meta_q;
+    s2_head_q   <= s1_head_q;
+    s2_bank_q   <= s1_bank_q;
+    s2_amount_q <= s1_amount_q;
+    s3_meta_q   <= s2_meta_q;
+    s3_head_q   <= s2_head_q;
+    s3_base_q   <= base_i[s2_bank_q];
+    s3_amount_q <= s2_amount_q;
   end
 
   // Place a held head at the limit of the partition before
-  assign lanes_log2 = tuple_log2_lanes(tuple_size_i);
-  assign offset = s3_head_q ? s3_base_q.cursor + s3_base_q.room : s3_base_q.cursor;
-  assign first_slot = slot_of(offset[SLOT_W-1:0], lanes_log2);
+  assign offset = s3_head_q ? s3_base_q.limit : s3_base_q.cursor;
 
-  // Keep the slots of the taken tuples
-  always_comb begin
-    if (s3_head_q) begin
-      keep = SLOTS'('1) << first_slot;
-    end else begin
-      keep = slot_run(first_slot, (SLOT_W + AMOUNT_W)'(s3_take_q) << lanes_log2);
-    end
-  end
+  // Take the line's tuples up to the limit
+  assign room   = s3_base_q.limit - s3_base_q.cursor;
+  assign take   = (room < LEN_W'(s3_amount_q)) ? room[AMOUNT_W-1:0] : s3_amount_q;
 
   always_ff @(posedge clk_i) begin
     s4_meta_q   <= s3_meta_q;
     s4_head_q   <= s3_head_q;
     s4_offset_q <= offset;
-    s4_keep_q   <= keep;
+    s4_take_q   <= take;
+  end
+
+  // Keep the slots of the taken tuples
+  assign lanes_log2 = tuple_log2_lanes(tuple_size_i);
+  assign first_slot = slot_of(s4_offset_q[SLOT_W-1:0], lanes_log2);
+
+  always_comb begin
+    if (s4_head_q) begin
+      keep = SLOTS'('1) << first_slot;
+    end else begin
+      keep = slot_run(first_slot, (SLOT_W + AMOUNT_W)'(s4_take_q) << lanes_log2);
+    end
   end
 
   // Scale the cursor to lines and add the output address in two halves
@@ -246,7 +256,7 @@ module lhj_hist_cursor
     s5_low_q <= low_sum[LOW_W-1:0];
     s5_carry_q <= low_sum[LOW_W];
     s5_operand_q <= operand[LINE_INDEX_W-1:LOW_W];
-    s5_keep_q <= s4_keep_q;
+    s5_keep_q <= keep;
   end
 
   assign high_addend = s5_meta_q ? '0 : out_line_i[LINE_INDEX_W-1:LOW_W];
@@ -297,10 +307,10 @@ module lhj_hist_cursor
   `LHJ_ASSERT(BankOfPart_A, accept |-> rmw_bank_o == part_bank(rmw_part_o))
   `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
   `LHJ_ASSERT_KNOWN(BaseKnown_A, s3_valid_q, s3_base_q)
-  `LHJ_ASSERT(LineWithinRoom_A,
-              s3_valid_q && !s3_meta_q && !s3_head_q |-> LEN_W'(s3_take_q) <= s3_base_q.room)
-  `LHJ_ASSERT(HeadKeepFromStart_A, s4_valid_q && s4_head_q |-> s4_keep_q == SLOTS'('1) << slot_of(
-                                   s4_offset_q[SLOT_W-1:0], lanes_log2))
+  `LHJ_ASSERT(CursorWithinLimit_A,
+              s3_valid_q && !s3_meta_q && !s3_head_q |-> s3_base_q.cursor <= s3_base_q.limit)
+  `LHJ_ASSERT(TakeWithinAmount_A, s3_valid_q |-> take <= s3_amount_q)
+  `LHJ_ASSERT(KeepFromFirstSlot_A, s4_valid_q && !s4_meta_q && keep != '0 |-> keep[first_slot])
   `LHJ_ASSERT(KeepContiguous_A, addr_rsp_valid_o |-> slots_contiguous(addr_rsp_keep_o))
 
 endmodule

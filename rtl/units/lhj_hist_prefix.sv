@@ -62,7 +62,6 @@ module lhj_hist_prefix
   logic       [       SLOT_W-1:0] line_mask;
   logic       [        LEN_W-1:0] head_end;
   logic       [        LEN_W-1:0] cursor_start;
-  logic       [        LEN_W-1:0] room;
   logic       [OUTSTANDING_W-1:0] queue_count;
   slot_init_t                     slot_init;
   logic                           slot_room;
@@ -163,11 +162,6 @@ module lhj_hist_prefix
   assign head_end = (start_q | LEN_W'(line_mask)) + 1'b1;
   assign cursor_start = head_held ? head_end : start_q;
 
-  // Leave the room up to the end of the partition
-  // The head tuples are taken from the count rather than the start from the end, so that the
-  // subtract does not wait for the start offset add.
-  assign room = head_held ? count_q - LEN_W'(head_tuples) : count_q;
-
   assign slot_init.part = s3_part_q;
   assign slot_init.slot = slot;
   assign slot_init.hold = head_held;
@@ -193,7 +187,7 @@ module lhj_hist_prefix
   assign read_part_o = next_part_q;
   assign write_o = s3_valid_q;
   assign write_part_o = s3_part_q;
-  assign write_entry_o.room = room;
+  assign write_entry_o.limit = next_start[LEN_W-1:0];
   assign write_entry_o.cursor = cursor_start;
   assign done_o = done_q;
   assign idle_o = !walk_q && (outstanding_q == '0) && !done_q;
@@ -217,8 +211,6 @@ module lhj_hist_prefix
               s3_valid_q && head_held |-> head_end == start_q + LEN_W'(head_tuples))
   `LHJ_ASSERT(HeldCursorInPartition_A,
               s3_valid_q && head_held |-> cursor_start <= next_start[LEN_W-1:0])
-  `LHJ_ASSERT(RoomEndsAtLimit_A,
-              s3_valid_q |-> (LEN_W + 1)'(cursor_start) + (LEN_W + 1)'(room) == next_start)
   `LHJ_ASSERT(HeadWholeTuples_A,
               s3_valid_q && head_held |-> (head_tuples << lanes_log2_q) == head_slots)
 
