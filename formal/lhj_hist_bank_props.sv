@@ -20,7 +20,6 @@ module lhj_hist_bank_props
     input logic                         rmw_bound_i,
     input logic                         rmw_valid_o,
     input cursor_entry_t                rmw_base_o,
-    input logic          [AMOUNT_W-1:0] rmw_take_o,
     input logic                         busy_o,
 
     input logic                      read_i,
@@ -31,7 +30,7 @@ module lhj_hist_bank_props
     input cursor_entry_t             wdata_i
 );
 
-  localparam int unsigned STAGES = 2;
+  localparam int unsigned STAGES = 3;
 
   logic [ROW_W-1:0] watched_row;
   logic [STAGES-1:0] stage_valid_q;
@@ -39,9 +38,9 @@ module lhj_hist_bank_props
   logic [STAGES-1:0][AMOUNT_W-1:0] stage_amount_q;
   logic [STAGES-1:0] stage_write_q;
   logic [STAGES-1:0] stage_bound_q;
-  logic [STAGES-1:0] read_valid_q;
-  cursor_entry_t [STAGES-1:0] read_expected_q;
-  logic [STAGES-1:0] read_known_q;
+  logic [1:0] read_valid_q;
+  cursor_entry_t [1:0] read_expected_q;
+  logic [1:0] read_known_q;
   logic known_q;
   cursor_entry_t entry_q;
   logic [LEN_W-1:0] take;
@@ -64,31 +63,33 @@ module lhj_hist_bank_props
   assign watched_row = '0;
 `endif
 
-  // Follow each request to its base two cycles later
+  // Follow each request to its base three cycles later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
     end else if (clear_i) begin
       stage_valid_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[0], rmw_valid_i};
+      stage_valid_q <= {stage_valid_q[STAGES-2:0], rmw_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage_row_q <= {stage_row_q[0], rmw_row_i};
-    stage_amount_q <= {stage_amount_q[0], rmw_amount_i};
-    stage_write_q <= {stage_write_q[0], rmw_write_i};
-    stage_bound_q <= {stage_bound_q[0], rmw_bound_i};
+    stage_row_q <= {stage_row_q[STAGES-2:0], rmw_row_i};
+    stage_amount_q <= {stage_amount_q[STAGES-2:0], rmw_amount_i};
+    stage_write_q <= {stage_write_q[STAGES-2:0], rmw_write_i};
+    stage_bound_q <= {stage_bound_q[STAGES-2:0], rmw_bound_i};
   end
 
-  assign rmw_watched   = stage_valid_q[1] && (stage_row_q[1] == watched_row);
-  assign rmw_in_flight = rmw_valid_i || stage_valid_q[0] || (stage_valid_q[1] && stage_write_q[1]);
+  assign rmw_watched = stage_valid_q[STAGES-1] && (stage_row_q[STAGES-1] == watched_row);
+  assign rmw_in_flight = rmw_valid_i || (stage_valid_q[STAGES-2:0] != '0)
+      || (stage_valid_q[STAGES-1] && stage_write_q[STAGES-1]);
 
-  // Clip a bounded amount to the room of the watched row
+  // Clip a bounded amount to the room left below the limit of the watched row
   always_comb begin
-    take = LEN_W'(stage_amount_q[1]);
-    if (stage_bound_q[1] && entry_q.room < take) take = entry_q.room;
+    take = LEN_W'(stage_amount_q[STAGES-1]);
+    if (stage_bound_q[STAGES-1] && entry_q.limit - entry_q.cursor < take)
+      take = entry_q.limit - entry_q.cursor;
   end
 
   // Follow the watched row in request order
@@ -100,9 +101,8 @@ module lhj_hist_bank_props
     end else if (write_i && (waddr_i == watched_row)) begin
       known_q <= 1'b1;
       entry_q <= wdata_i;
-    end else if (rmw_watched && stage_write_q[1]) begin
+    end else if (rmw_watched && stage_write_q[STAGES-1]) begin
       entry_q.cursor <= entry_q.cursor + take;
-      if (stage_bound_q[1]) entry_q.room <= entry_q.room - take;
     end
   end
 
@@ -139,9 +139,8 @@ module lhj_hist_bank_props
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      HistBankValid_A : assert (rmw_valid_o == stage_valid_q[1]);
+      HistBankValid_A : assert (rmw_valid_o == stage_valid_q[STAGES-1]);
       HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == entry_q);
-      HistBankTake_A : assert (!(rmw_watched && known_q) || LEN_W'(rmw_take_o) == take);
       HistBankRead_A :
       assert (!(read_valid_q[1] && read_known_q[1]) || rdata_o == read_expected_q[1]);
       HistBankBusy_A : assert (busy_o == (stage_valid_q != '0));
@@ -150,9 +149,8 @@ module lhj_hist_bank_props
 `else
   `LHJ_ASSERT(HistBankEnvOneReader_M, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(HistBankEnvWriteAlone_M, write_i |-> !rmw_in_flight)
-  `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[1])
+  `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[STAGES-1])
   `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == entry_q)
-  `LHJ_ASSERT(HistBankTake_A, rmw_watched && known_q |-> LEN_W'(rmw_take_o) == take)
   `LHJ_ASSERT(HistBankRead_A, read_valid_q[1] && read_known_q[1] |-> rdata_o == read_expected_q[1])
   `LHJ_ASSERT(HistBankBusy_A, busy_o == (stage_valid_q != '0))
 `endif
@@ -202,7 +200,6 @@ module lhj_hist_bank_formal
       .rmw_bound_i (rmw_bound_i),
       .rmw_valid_o (),
       .rmw_base_o  (),
-      .rmw_take_o  (),
       .busy_o      (),
       .read_i      (read_i),
       .raddr_i     (raddr_i),

@@ -13,7 +13,7 @@ module lhj_hist_bank
     input logic rst_ni,
     input logic clear_i,
 
-    // Read-modify-write, base value two cycles after the request
+    // Read-modify-write, base value three cycles after the request
     input  logic                         rmw_valid_i,
     input  logic          [   ROW_W-1:0] rmw_row_i,
     input  logic          [AMOUNT_W-1:0] rmw_amount_i,
@@ -46,24 +46,36 @@ module lhj_hist_bank
   logic          [AMOUNT_W-1:0] s2_amount_q;
   logic                         s2_write_q;
   logic                         s2_bound_q;
-  logic                         s2_near_q;
-  logic                         s2_far_q;
+  logic                         s3_valid_q;
+  logic          [   ROW_W-1:0] s3_row_q;
+  logic          [AMOUNT_W-1:0] s3_amount_q;
+  logic                         s3_write_q;
+  logic                         s3_bound_q;
+  logic                         s3_near_q;
+  logic                         s3_far_q;
+  logic                         s3_farther_q;
+  cursor_entry_t                s3_entry_q;
 
-  // Writes of the last two cycles
+  // Writes of the last three cycles
   logic                         near_valid_q;
   logic          [   ROW_W-1:0] near_row_q;
   logic          [   LEN_W-1:0] near_cursor_q;
+  logic                         far_valid_q;
+  logic          [   ROW_W-1:0] far_row_q;
   logic          [   LEN_W-1:0] far_cursor_q;
-  logic          [   LEN_W-1:0] near_limit_q;
+  logic          [   LEN_W-1:0] farther_cursor_q;
+
+  // Next cursors prepared a cycle ahead
   logic          [   LEN_W-1:0] near_base_q;
   logic          [ TOTAL_W-1:0] near_total_q;
   logic                         near_bound_q;
   logic          [   LEN_W-1:0] far_next_q;
+  logic          [   LEN_W-1:0] farther_next_q;
+  logic          [   LEN_W-1:0] ram_next_q;
 
   cursor_entry_t                ram_rdata;
   cursor_entry_t                base;
   logic          [   LEN_W-1:0] near_next;
-  logic          [   LEN_W-1:0] ram_next;
   logic          [   LEN_W-1:0] next_cursor;
   cursor_entry_t                next;
   logic                         rmw_write;
@@ -73,7 +85,7 @@ module lhj_hist_bank
   cursor_entry_t                ram_wdata;
 
   // Advance a cursor, up to the limit when bound
-  // A cursor already past its limit, which no prefix writes, advances by the whole amount.
+  // A cursor already past its limit, which the prefix never writes, advances by the whole amount.
   function automatic logic [LEN_W-1:0] advance(logic [LEN_W-1:0] cursor, logic [TOTAL_W-1:0] amount,
                                                logic [LEN_W-1:0] limit, logic bound);
     logic [LEN_W-1:0] room;
@@ -86,20 +98,26 @@ module lhj_hist_bank
     if (!rst_ni) begin
       s1_valid_q   <= 1'b0;
       s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
       near_valid_q <= 1'b0;
+      far_valid_q  <= 1'b0;
     end else if (clear_i) begin
       s1_valid_q   <= 1'b0;
       s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
       near_valid_q <= 1'b0;
+      far_valid_q  <= 1'b0;
     end else begin
       s1_valid_q   <= rmw_valid_i;
       s2_valid_q   <= s1_valid_q;
+      s3_valid_q   <= s2_valid_q;
       near_valid_q <= rmw_write;
+      far_valid_q  <= near_valid_q;
     end
   end
 
-  // The RAM misses the writes of the two cycles after its read, so compare the
-  // row one stage early against both and forward the newer value.
+  // The RAM misses the writes of the three cycles after its read, so compare the
+  // row one stage early against all three and forward the newest value.
   always_ff @(posedge clk_i) begin
     s1_row_q <= rmw_row_i;
     s1_amount_q <= rmw_amount_i;
@@ -109,66 +127,77 @@ module lhj_hist_bank
     s2_amount_q <= s1_amount_q;
     s2_write_q <= s1_write_q;
     s2_bound_q <= s1_bound_q;
-    s2_near_q <= rmw_write && (s1_row_q == s2_row_q);
-    s2_far_q <= near_valid_q && (s1_row_q == near_row_q);
-    near_row_q <= s2_row_q;
+    s3_row_q <= s2_row_q;
+    s3_amount_q <= s2_amount_q;
+    s3_write_q <= s2_write_q;
+    s3_bound_q <= s2_bound_q;
+    s3_near_q <= rmw_write && (s2_row_q == s3_row_q);
+    s3_far_q <= near_valid_q && (s2_row_q == near_row_q);
+    s3_farther_q <= far_valid_q && (s2_row_q == far_row_q);
+    s3_entry_q <= ram_rdata;
+    near_row_q <= s3_row_q;
+    far_row_q <= near_row_q;
     near_cursor_q <= next_cursor;
     far_cursor_q <= near_cursor_q;
+    farther_cursor_q <= far_cursor_q;
+  end
+
+  // Prepare the next cursor from each source
+  // Every update starts at registers, so that no forwarding select, which drives the whole
+  // cursor, sits in front of an add. Two updates of one row in a row are one update by the sum
+  // of their amounts, so a request right behind a write starts again from that write's base.
+  always_ff @(posedge clk_i) begin
+    near_base_q <= base.cursor;
+    near_total_q <= TOTAL_W'(s3_amount_q) + TOTAL_W'(s2_amount_q);
+    near_bound_q <= s3_bound_q;
+    far_next_q <= advance(near_cursor_q, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
+    farther_next_q <= advance(far_cursor_q, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
+    ram_next_q <= advance(ram_rdata.cursor, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
   end
 
   // Take the newest cursor of the row
   // No update changes a limit, so the limit always comes from the RAM.
   always_comb begin
-    base.limit = ram_rdata.limit;
-    if (s2_near_q) begin
+    base.limit = s3_entry_q.limit;
+    if (s3_near_q) begin
       base.cursor = near_cursor_q;
-    end else if (s2_far_q) begin
+    end else if (s3_far_q) begin
       base.cursor = far_cursor_q;
+    end else if (s3_farther_q) begin
+      base.cursor = farther_cursor_q;
     end else begin
-      base.cursor = ram_rdata.cursor;
+      base.cursor = s3_entry_q.cursor;
     end
-  end
-
-  // Prepare the next cursor of each forwarded request a cycle ahead
-  // Two updates of one row in a row are one update by the sum of their amounts, so the request
-  // behind a write starts again from that write's base. The request two behind a write advances
-  // the written cursor here. Neither update then follows the forwarding select, which drives
-  // the whole cursor.
-  always_ff @(posedge clk_i) begin
-    near_limit_q <= ram_rdata.limit;
-    near_base_q  <= base.cursor;
-    near_total_q <= TOTAL_W'(s2_amount_q) + TOTAL_W'(s1_amount_q);
-    near_bound_q <= s2_bound_q;
-    far_next_q   <= advance(near_cursor_q, TOTAL_W'(s1_amount_q), near_limit_q, s1_bound_q);
   end
 
   // Select the next cursor
-  assign near_next = advance(near_base_q, near_total_q, near_limit_q, s2_bound_q);
-  assign ram_next  = advance(ram_rdata.cursor, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
+  assign near_next = advance(near_base_q, near_total_q, s3_entry_q.limit, s3_bound_q);
 
   always_comb begin
-    if (s2_near_q) begin
+    if (s3_near_q) begin
       next_cursor = near_next;
-    end else if (s2_far_q) begin
+    end else if (s3_far_q) begin
       next_cursor = far_next_q;
+    end else if (s3_farther_q) begin
+      next_cursor = farther_next_q;
     end else begin
-      next_cursor = ram_next;
+      next_cursor = ram_next_q;
     end
   end
 
-  assign next.limit = ram_rdata.limit;
+  assign next.limit = s3_entry_q.limit;
   assign next.cursor = next_cursor;
 
-  assign rmw_write = s2_valid_q && s2_write_q;
-  assign rmw_valid_o = s2_valid_q;
+  assign rmw_write = s3_valid_q && s3_write_q;
+  assign rmw_valid_o = s3_valid_q;
   assign rmw_base_o = base;
-  assign busy_o = s1_valid_q || s2_valid_q;
+  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q;
   assign rdata_o = ram_rdata;
 
   // Share the RAM ports
   assign ram_read = rmw_valid_i || read_i;
   assign ram_write = rmw_write || write_i;
-  assign ram_waddr = rmw_write ? s2_row_q : waddr_i;
+  assign ram_waddr = rmw_write ? s3_row_q : waddr_i;
   assign ram_wdata = rmw_write ? next : wdata_i;
 
   lhj_ram_1r1w #(
@@ -190,17 +219,17 @@ module lhj_hist_bank
   logic [LEN_W:0] wide_sum;
   logic [LEN_W:0] expected;
 
-  assign wide_sum = (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(s2_amount_q);
-  assign expected = (s2_bound_q && wide_sum > (LEN_W + 1)'(base.limit)) ? (LEN_W + 1)'(base.limit)
+  assign wide_sum = (LEN_W + 1)'(base.cursor) + (LEN_W + 1)'(s3_amount_q);
+  assign expected = (s3_bound_q && wide_sum > (LEN_W + 1)'(base.limit)) ? (LEN_W + 1)'(base.limit)
       : wide_sum;
 
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
-  `LHJ_ASSERT(CountNoWrap_A, rmw_write && !s2_bound_q |-> !wide_sum[LEN_W])
-  `LHJ_ASSERT(NearSameBound_A, s2_valid_q && s2_near_q |-> s2_bound_q == near_bound_q)
+  `LHJ_ASSERT(CountNoWrap_A, rmw_write && !s3_bound_q |-> !wide_sum[LEN_W])
+  `LHJ_ASSERT(NearSameBound_A, s3_valid_q && s3_near_q |-> s3_bound_q == near_bound_q)
   `LHJ_ASSERT(
       NextFromBase_A,
-      rmw_write && (!s2_bound_q || base.cursor <= base.limit) |-> (LEN_W + 1)'(next.cursor) == expected)
+      rmw_write && (!s3_bound_q || base.cursor <= base.limit) |-> (LEN_W + 1)'(next.cursor) == expected)
   `LHJ_ASSERT_KNOWN(RmwKnown_A, rmw_valid_i, {rmw_row_i, rmw_amount_i, rmw_write_i, rmw_bound_i})
   `LHJ_ASSERT_KNOWN(BaseKnown_A, rmw_write, base)
 
