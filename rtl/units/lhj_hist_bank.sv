@@ -66,31 +66,47 @@ module lhj_hist_bank
   logic          [   LEN_W-1:0] farther_cursor_q;
 
   // Next cursors prepared a cycle ahead
-  logic          [   LEN_W-1:0] near_base_q;
-  logic          [ TOTAL_W-1:0] near_total_q;
-  logic                         near_bound_q;
-  logic          [   LEN_W-1:0] far_next_q;
-  logic          [   LEN_W-1:0] farther_next_q;
-  logic          [   LEN_W-1:0] ram_next_q;
+  typedef struct packed {
+    logic             clip;
+    logic [LEN_W-1:0] sum;
+  } step_t;
 
-  cursor_entry_t                ram_rdata;
-  cursor_entry_t                base;
-  logic          [   LEN_W-1:0] near_next;
-  logic          [   LEN_W-1:0] next_cursor;
-  cursor_entry_t                next;
-  logic                         rmw_write;
-  logic                         ram_read;
-  logic                         ram_write;
-  logic          [   ROW_W-1:0] ram_waddr;
-  cursor_entry_t                ram_wdata;
+  step_t                       own_far_q;
+  step_t                       own_farther_q;
+  step_t                       own_ram_q;
+  step_t                       after_near_q;
+  step_t                       after_far_q;
+  step_t                       after_farther_q;
+  step_t                       after_ram_q;
+  logic                        ahead_near_q;
+  logic                        ahead_far_q;
+  logic                        ahead_farther_q;
+  logic                        ahead_bound_q;
 
-  // Advance a cursor, up to the limit when bound
-  // A cursor already past its limit, which the prefix never writes, advances by the whole amount.
-  function automatic logic [LEN_W-1:0] advance(logic [LEN_W-1:0] cursor, logic [TOTAL_W-1:0] amount,
-                                               logic [LEN_W-1:0] limit, logic bound);
-    logic [LEN_W-1:0] room;
-    room = limit - cursor;
-    return (bound && room < LEN_W'(amount)) ? limit : cursor + LEN_W'(amount);
+  cursor_entry_t               ram_rdata;
+  cursor_entry_t               base;
+  logic          [TOTAL_W-1:0] own_amount;
+  logic          [TOTAL_W-1:0] pair_amount;
+  step_t                       after_pick;
+  step_t                       pick;
+  logic          [  LEN_W-1:0] next_cursor;
+  cursor_entry_t               next;
+  logic                        rmw_write;
+  logic                        ram_read;
+  logic                        ram_write;
+  logic          [  ROW_W-1:0] ram_waddr;
+  cursor_entry_t               ram_wdata;
+
+  // Advance a cursor, clipped to the limit when bound
+  // The clip is applied a cycle later, so that its select, which drives the whole cursor, does
+  // not follow the compare. A cursor already past its limit, which the prefix never writes,
+  // advances by the whole amount.
+  function automatic step_t step(logic [LEN_W-1:0] cursor, logic [TOTAL_W-1:0] amount,
+                                 logic [LEN_W-1:0] limit, logic bound);
+    step_t result;
+    result.clip = bound && (limit - cursor < LEN_W'(amount));
+    result.sum  = cursor + LEN_W'(amount);
+    return result;
   endfunction
 
   // Advance the request stages
@@ -143,16 +159,24 @@ module lhj_hist_bank
   end
 
   // Prepare the next cursor from each source
-  // Every update starts at registers, so that no forwarding select, which drives the whole
-  // cursor, sits in front of an add. Two updates of one row in a row are one update by the sum
-  // of their amounts, so a request right behind a write starts again from that write's base.
+  // Every update starts at registers, so that no forwarding select sits in front of an add. A
+  // request right behind a write to its row advances that write's base, from whichever source,
+  // by the sum of both amounts, because two updates in a row are one update by their sum.
+  assign own_amount  = TOTAL_W'(s2_amount_q);
+  assign pair_amount = TOTAL_W'(s3_amount_q) + TOTAL_W'(s2_amount_q);
+
   always_ff @(posedge clk_i) begin
-    near_base_q <= base.cursor;
-    near_total_q <= TOTAL_W'(s3_amount_q) + TOTAL_W'(s2_amount_q);
-    near_bound_q <= s3_bound_q;
-    far_next_q <= advance(near_cursor_q, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
-    farther_next_q <= advance(far_cursor_q, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
-    ram_next_q <= advance(ram_rdata.cursor, TOTAL_W'(s2_amount_q), ram_rdata.limit, s2_bound_q);
+    own_far_q <= step(near_cursor_q, own_amount, ram_rdata.limit, s2_bound_q);
+    own_farther_q <= step(far_cursor_q, own_amount, ram_rdata.limit, s2_bound_q);
+    own_ram_q <= step(ram_rdata.cursor, own_amount, ram_rdata.limit, s2_bound_q);
+    after_near_q <= step(near_cursor_q, pair_amount, ram_rdata.limit, s2_bound_q);
+    after_far_q <= step(far_cursor_q, pair_amount, ram_rdata.limit, s2_bound_q);
+    after_farther_q <= step(farther_cursor_q, pair_amount, ram_rdata.limit, s2_bound_q);
+    after_ram_q <= step(s3_entry_q.cursor, pair_amount, ram_rdata.limit, s2_bound_q);
+    ahead_near_q <= s3_near_q;
+    ahead_far_q <= s3_far_q;
+    ahead_farther_q <= s3_farther_q;
+    ahead_bound_q <= s3_bound_q;
   end
 
   // Take the newest cursor of the row
@@ -171,18 +195,28 @@ module lhj_hist_bank
   end
 
   // Select the next cursor
-  assign near_next = advance(near_base_q, near_total_q, s3_entry_q.limit, s3_bound_q);
-
   always_comb begin
-    if (s3_near_q) begin
-      next_cursor = near_next;
-    end else if (s3_far_q) begin
-      next_cursor = far_next_q;
-    end else if (s3_farther_q) begin
-      next_cursor = farther_next_q;
+    if (ahead_near_q) begin
+      after_pick = after_near_q;
+    end else if (ahead_far_q) begin
+      after_pick = after_far_q;
+    end else if (ahead_farther_q) begin
+      after_pick = after_farther_q;
     end else begin
-      next_cursor = ram_next_q;
+      after_pick = after_ram_q;
     end
+
+    if (s3_near_q) begin
+      pick = after_pick;
+    end else if (s3_far_q) begin
+      pick = own_far_q;
+    end else if (s3_farther_q) begin
+      pick = own_farther_q;
+    end else begin
+      pick = own_ram_q;
+    end
+
+    next_cursor = pick.clip ? s3_entry_q.limit : pick.sum;
   end
 
   assign next.limit = s3_entry_q.limit;
@@ -226,7 +260,7 @@ module lhj_hist_bank
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
   `LHJ_ASSERT(CountNoWrap_A, rmw_write && !s3_bound_q |-> !wide_sum[LEN_W])
-  `LHJ_ASSERT(NearSameBound_A, s3_valid_q && s3_near_q |-> s3_bound_q == near_bound_q)
+  `LHJ_ASSERT(NearSameBound_A, s3_valid_q && s3_near_q && ahead_bound_q |-> s3_bound_q)
   `LHJ_ASSERT(
       NextFromBase_A,
       rmw_write && (!s3_bound_q || base.cursor <= base.limit) |-> (LEN_W + 1)'(next.cursor) == expected)
