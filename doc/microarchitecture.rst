@@ -157,12 +157,11 @@ hist). For each line, in line order, flush sends the partition and the number
 of tuples in the line, and hist answers in request order with the line's byte
 address, ``out_addr + cursor * tuple_size`` rounded down to 64 bytes, and a keep
 mask of the 8-byte slots of that line that flush may write. Beside the cursor,
-hist holds the room of each partition, the tuples left between the cursor and
-the end of the partition's range in the count pass. A line takes
-``min(tuples, room)`` tuples, which are added to the cursor and taken from the
-room, and its keep mask covers the slots of the taken tuples from the slot of
-the cursor. When both passes read the same tuples, the room never runs short
-and the mask is exactly the line's valid slots. When they do not, because the
+hist holds the limit of each partition, the end of the partition's range in the
+count pass. A line takes ``min(tuples, limit - cursor)`` tuples, which are added
+to the cursor, and its keep mask covers the slots of the taken tuples from the
+slot of the cursor. When both passes read the same tuples, no line reaches past
+the limit and the mask is exactly the line's valid slots. When they do not, because the
 output range overlaps the input, the cursor stops at the end of the range and
 the lines beyond it get an empty mask, so no partition writes outside its own
 range.
@@ -171,7 +170,7 @@ The prefix starts the cursor of a partition whose head will be held at its
 first full line, which is the start offset plus the tuples of the head line. A
 held head line does not use its own cursor. Its address is
 ``out_addr + start[p] * tuple_size`` rounded down to 64 bytes, where
-``start[p]`` is the cursor plus the room of partition p - 1, and its keep mask
+``start[p]`` is the limit of partition p - 1, and its keep mask
 runs from the slot of ``start[p]`` to slot 7.
 
 End offsets (meta and hist). Meta asks for partitions in order and hist answers
@@ -219,24 +218,32 @@ configuration is loaded.
 ``lhj_hist`` keeps 2^PARTITION_BITS_MAX entries in eight 1R1W banks, with
 partition p in row ``p / 8`` of the same bank as its fill buffers (see the fill
 paragraph below). An entry (``cursor_entry_t``) holds two 32-bit fields, the
-cursor and the room. The unit counts tuple starts in the cursor field in
+cursor and the limit. The unit counts tuple starts in the cursor field in
 ``PHASE_HIST``, builds the exclusive prefix sum in place in ``PHASE_PREFIX``,
-one partition per cycle, writing the start cursor and the room up to the
-partition's end, and serves line addresses and end offsets from the same table
+one partition per cycle, writing the start cursor and the partition's end as
+its limit, and serves line addresses and end offsets from the same table
 afterwards. At 4,096 partitions a bank is 512 rows of 64 bits in four
 ``fakeregfile_128x64``, 32 macros in all. The counters, the prefix and the
 cursors are built only in the contiguous build.
 
-A bank returns the entry of a lookup two cycles after the request, with the
-updates of the two cycles before forwarded. It compares the room with the
-line's tuples, which takes a zero test of the upper bits of the room and a 4-bit
-compare, and then adds the take to the cursor and subtracts it from the room in
-parallel. The cursor stage
-registers the entry, adds the cursor and the room for a held head in the next
-cycle, and scales the offset to lines and adds the output address in two
-halves in the two cycles after that. A response therefore leaves the
-eight-entry response queue six cycles after its request, and at most eight
-requests are outstanding, which keeps one request per cycle.
+A bank reads an entry two cycles after the request, registers it, and writes
+the update in the third cycle, so it forwards the updates of the three cycles
+before. No update changes a limit, so only the cursor is forwarded. Each source
+of the next cursor is stepped a cycle ahead from registers: the entry read, the
+cursors written two and three cycles back, and, for a request right behind a
+write to the same row, every possible base of that write advanced by the sum of
+both amounts, because two updates in a row are one update by their sum. A step
+keeps the sum and a flag that the amount passes the limit. The forwarding
+selects then choose among these registers, and the clip to the limit follows
+them, so no select with a 32-bit fan-out sits in front of an add or a compare.
+An unbounded update in the count pass takes the same path with the flag clear.
+
+The cursor stage registers the entry three cycles after the request, takes the
+limit for a held head or computes the take of a line in the next cycle, builds
+the keep mask and the low half of the line address in the cycle after, and adds
+the high half last. A response therefore leaves the eight-entry response queue
+seven cycles after its request, and at most eight requests are outstanding,
+which keeps one request per cycle.
 
 In the paged build ``lhj_hist`` holds the free-page ring and the page state of
 every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The

@@ -30,7 +30,7 @@
 
 /* Identification */
 #define LHJ_ID_VALUE      0x4C484A50u
-#define LHJ_VERSION_VALUE 0x01000003u
+#define LHJ_VERSION_VALUE 0x01000004u
 
 /* VERSION fields */
 #define LHJ_VERSION_MAJOR(v) (((v) >> 24) & 0xFFu)
