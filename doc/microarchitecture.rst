@@ -238,12 +238,13 @@ selects then choose among these registers, and the clip to the limit follows
 them, so no select with a 32-bit fan-out sits in front of an add or a compare.
 An unbounded update in the count pass takes the same path with the flag clear.
 
-The cursor stage registers the entry three cycles after the request, takes the
-limit for a held head or computes the take of a line in the next cycle, builds
-the keep mask and the low half of the line address in the cycle after, and adds
-the high half last. A response therefore leaves the eight-entry response queue
-seven cycles after its request, and at most eight requests are outstanding,
-which keeps one request per cycle.
+The bank also returns the updated cursor. The cursor stage registers both three
+cycles after the request. In the next cycle it takes the limit for a held head
+or the cursor for a line, builds the keep mask from the cursor's advance, which
+is the line's take, and scales the offset to lines and adds the low half of the
+output address. It adds the high half in the cycle after. A response therefore
+leaves the eight-entry response queue six cycles after its request, and at most
+eight requests are outstanding, which keeps one request per cycle.
 
 In the paged build ``lhj_hist`` holds the free-page ring and the page state of
 every partition instead, and its part of ``PHASE_CLEAR`` takes one cycle. The

@@ -20,6 +20,7 @@ module lhj_hist_bank_props
     input logic                         rmw_bound_i,
     input logic                         rmw_valid_o,
     input cursor_entry_t                rmw_base_o,
+    input logic          [   LEN_W-1:0] rmw_next_o,
     input logic                         busy_o,
 
     input logic                      read_i,
@@ -200,6 +201,7 @@ module lhj_hist_bank_formal
       .rmw_bound_i (rmw_bound_i),
       .rmw_valid_o (),
       .rmw_base_o  (),
+      .rmw_next_o  (),
       .busy_o      (),
       .read_i      (read_i),
       .raddr_i     (raddr_i),

@@ -128,6 +128,7 @@ module lhj_hist
     logic          [   BANKS-1:0]               bank_rmw_valid;
     logic          [   BANKS-1:0]               bank_base_valid;
     cursor_entry_t [   BANKS-1:0]               bank_base;
+    logic          [   BANKS-1:0][   LEN_W-1:0] bank_next;
     cursor_entry_t [   BANKS-1:0]               bank_rdata;
     logic          [   BANKS-1:0][   LEN_W-1:0] bank_count;
 
@@ -233,6 +234,7 @@ module lhj_hist
         .rmw_amount_o     (cursor_amount),
         .rmw_write_o      (cursor_write),
         .base_i           (bank_base),
+        .next_i           (bank_next),
         .idle_o           (cursor_idle)
     );
 
@@ -264,6 +266,7 @@ module lhj_hist
           .rmw_bound_i(!increment_valid[bank]),
           .rmw_valid_o(bank_base_valid[bank]),
           .rmw_base_o(bank_base[bank]),
+          .rmw_next_o(bank_next[bank]),
           .busy_o(bank_busy[bank]),
           .read_i(prefix_read_hit),
           .raddr_i(ROW_W'(prefix_read_part >> BANK_W)),

@@ -13,7 +13,7 @@ module lhj_hist_bank
     input logic rst_ni,
     input logic clear_i,
 
-    // Read-modify-write, base value three cycles after the request
+    // Read-modify-write, base and updated cursor three cycles after the request
     input  logic                         rmw_valid_i,
     input  logic          [   ROW_W-1:0] rmw_row_i,
     input  logic          [AMOUNT_W-1:0] rmw_amount_i,
@@ -21,6 +21,7 @@ module lhj_hist_bank
     input  logic                         rmw_bound_i,
     output logic                         rmw_valid_o,
     output cursor_entry_t                rmw_base_o,
+    output logic          [   LEN_W-1:0] rmw_next_o,
     output logic                         busy_o,
 
     // Plain access
@@ -225,6 +226,7 @@ module lhj_hist_bank
   assign rmw_write = s3_valid_q && s3_write_q;
   assign rmw_valid_o = s3_valid_q;
   assign rmw_base_o = base;
+  assign rmw_next_o = next_cursor;
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q;
   assign rdata_o = ram_rdata;
 

@@ -35,12 +35,13 @@ module lhj_hist_cursor
     output logic [ LEN_W-1:0] meta_rsp_offset_o,
 
     // Counter banks
-    output logic                         rmw_valid_o,
-    output logic          [  PART_W-1:0] rmw_part_o,
-    output logic          [  BANK_W-1:0] rmw_bank_o,
-    output logic          [AMOUNT_W-1:0] rmw_amount_o,
-    output logic                         rmw_write_o,
-    input  cursor_entry_t [   BANKS-1:0] base_i,
+    output logic                                    rmw_valid_o,
+    output logic          [  PART_W-1:0]            rmw_part_o,
+    output logic          [  BANK_W-1:0]            rmw_bank_o,
+    output logic          [AMOUNT_W-1:0]            rmw_amount_o,
+    output logic                                    rmw_write_o,
+    input  cursor_entry_t [   BANKS-1:0]            base_i,
+    input  logic          [   BANKS-1:0][LEN_W-1:0] next_i,
 
     output logic idle_o
 );
@@ -64,33 +65,25 @@ module lhj_hist_cursor
   logic                              s1_meta_q;
   logic                              s1_head_q;
   logic          [       BANK_W-1:0] s1_bank_q;
-  logic          [     AMOUNT_W-1:0] s1_amount_q;
   logic                              s2_valid_q;
   logic                              s2_meta_q;
   logic                              s2_head_q;
   logic          [       BANK_W-1:0] s2_bank_q;
-  logic          [     AMOUNT_W-1:0] s2_amount_q;
   logic                              s3_valid_q;
   logic                              s3_meta_q;
   logic                              s3_head_q;
   logic          [       BANK_W-1:0] s3_bank_q;
-  logic          [     AMOUNT_W-1:0] s3_amount_q;
   logic                              s4_valid_q;
   logic                              s4_meta_q;
   logic                              s4_head_q;
   cursor_entry_t                     s4_base_q;
-  logic          [     AMOUNT_W-1:0] s4_amount_q;
+  logic          [        LEN_W-1:0] s4_next_q;
   logic                              s5_valid_q;
   logic                              s5_meta_q;
-  logic                              s5_head_q;
-  logic          [        LEN_W-1:0] s5_offset_q;
-  logic          [     AMOUNT_W-1:0] s5_take_q;
-  logic                              s6_valid_q;
-  logic                              s6_meta_q;
-  logic          [        LOW_W-1:0] s6_low_q;
-  logic                              s6_carry_q;
-  logic          [       HIGH_W-1:0] s6_operand_q;
-  logic          [        SLOTS-1:0] s6_keep_q;
+  logic          [        LOW_W-1:0] s5_low_q;
+  logic                              s5_carry_q;
+  logic          [       HIGH_W-1:0] s5_operand_q;
+  logic          [        SLOTS-1:0] s5_keep_q;
 
   logic                              addr_accept;
   logic                              meta_accept;
@@ -99,7 +92,6 @@ module lhj_hist_cursor
   logic                              pop;
   logic          [              1:0] lanes_log2;
   logic          [        LEN_W-1:0] offset;
-  logic          [        LEN_W-1:0] room;
   logic          [     AMOUNT_W-1:0] take;
   logic          [       SLOT_W-1:0] first_slot;
   logic          [        SLOTS-1:0] keep;
@@ -182,7 +174,6 @@ module lhj_hist_cursor
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
-      s6_valid_q <= 1'b0;
     end else if (clear_i) begin
       ready_q <= 1'b0;
       outstanding_q <= '0;
@@ -191,7 +182,6 @@ module lhj_hist_cursor
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
-      s6_valid_q <= 1'b0;
     end else begin
       ready_q <= (outstanding_q + OUTSTANDING_W'(accept) - OUTSTANDING_W'(pop))
           < OUTSTANDING_W'(RSP_DEPTH);
@@ -201,81 +191,69 @@ module lhj_hist_cursor
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
       s5_valid_q <= s4_valid_q;
-      s6_valid_q <= s5_valid_q;
     end
   end
 
-  // Take the entry from the bank
+  // Take the entry and the updated cursor from the bank
   always_ff @(posedge clk_i) begin
-    s1_meta_q   <= meta_accept;
-    s1_head_q   <= head_accept;
-    s1_bank_q   <= rmw_bank_o;
-    s1_amount_q <= rmw_amount_o;
-    s2_meta_q   <= s1_meta_q;
-    s2_head_q   <= s1_head_q;
-    s2_bank_q   <= s1_bank_q;
-    s2_amount_q <= s1_amount_q;
-    s3_meta_q   <= s2_meta_q;
-    s3_head_q   <= s2_head_q;
-    s3_bank_q   <= s2_bank_q;
-    s3_amount_q <= s2_amount_q;
-    s4_meta_q   <= s3_meta_q;
-    s4_head_q   <= s3_head_q;
-    s4_base_q   <= base_i[s3_bank_q];
-    s4_amount_q <= s3_amount_q;
+    s1_meta_q <= meta_accept;
+    s1_head_q <= head_accept;
+    s1_bank_q <= rmw_bank_o;
+    s2_meta_q <= s1_meta_q;
+    s2_head_q <= s1_head_q;
+    s2_bank_q <= s1_bank_q;
+    s3_meta_q <= s2_meta_q;
+    s3_head_q <= s2_head_q;
+    s3_bank_q <= s2_bank_q;
+    s4_meta_q <= s3_meta_q;
+    s4_head_q <= s3_head_q;
+    s4_base_q <= base_i[s3_bank_q];
+    s4_next_q <= next_i[s3_bank_q];
   end
 
   // Place a held head at the limit of the partition before
   assign offset = s4_head_q ? s4_base_q.limit : s4_base_q.cursor;
 
-  // Take the line's tuples up to the limit
-  assign room   = s4_base_q.limit - s4_base_q.cursor;
-  assign take   = (room < LEN_W'(s4_amount_q)) ? room[AMOUNT_W-1:0] : s4_amount_q;
-
-  always_ff @(posedge clk_i) begin
-    s5_meta_q   <= s4_meta_q;
-    s5_head_q   <= s4_head_q;
-    s5_offset_q <= offset;
-    s5_take_q   <= take;
-  end
-
   // Keep the slots of the taken tuples
+  // The take is the cursor's advance, which never exceeds the line's tuples, so its low bits
+  // suffice.
   assign lanes_log2 = tuple_log2_lanes(tuple_size_i);
-  assign first_slot = slot_of(s5_offset_q[SLOT_W-1:0], lanes_log2);
+  assign take = AMOUNT_W'(s4_next_q - s4_base_q.cursor);
+  assign first_slot = slot_of(offset[SLOT_W-1:0], lanes_log2);
 
   always_comb begin
-    if (s5_head_q) begin
+    if (s4_head_q) begin
       keep = SLOTS'('1) << first_slot;
     end else begin
-      keep = slot_run(first_slot, (SLOT_W + AMOUNT_W)'(s5_take_q) << lanes_log2);
+      keep = slot_run(first_slot, (SLOT_W + AMOUNT_W)'(take) << lanes_log2);
     end
   end
 
   // Scale the cursor to lines and add the output address in two halves
   always_comb begin
-    if (s5_meta_q) begin
-      operand = LINE_INDEX_W'(s5_offset_q);
+    if (s4_meta_q) begin
+      operand = LINE_INDEX_W'(offset);
       low_addend = '0;
     end else begin
-      operand = LINE_INDEX_W'(s5_offset_q >> (2'd3 - lanes_log2));
+      operand = LINE_INDEX_W'(offset >> (2'd3 - lanes_log2));
       low_addend = out_line_i[LOW_W-1:0];
     end
     low_sum = {1'b0, operand[LOW_W-1:0]} + {1'b0, low_addend};
   end
 
   always_ff @(posedge clk_i) begin
-    s6_meta_q <= s5_meta_q;
-    s6_low_q <= low_sum[LOW_W-1:0];
-    s6_carry_q <= low_sum[LOW_W];
-    s6_operand_q <= operand[LINE_INDEX_W-1:LOW_W];
-    s6_keep_q <= keep;
+    s5_meta_q <= s4_meta_q;
+    s5_low_q <= low_sum[LOW_W-1:0];
+    s5_carry_q <= low_sum[LOW_W];
+    s5_operand_q <= operand[LINE_INDEX_W-1:LOW_W];
+    s5_keep_q <= keep;
   end
 
-  assign high_addend = s6_meta_q ? '0 : out_line_i[LINE_INDEX_W-1:LOW_W];
-  assign high_sum = {1'b0, s6_operand_q} + {1'b0, high_addend} + (HIGH_W + 1)'(s6_carry_q);
-  assign response.meta = s6_meta_q;
-  assign response.value = {high_sum[HIGH_W-1:0], s6_low_q};
-  assign response.keep = s6_keep_q;
+  assign high_addend = s5_meta_q ? '0 : out_line_i[LINE_INDEX_W-1:LOW_W];
+  assign high_sum = {1'b0, s5_operand_q} + {1'b0, high_addend} + (HIGH_W + 1)'(s5_carry_q);
+  assign response.meta = s5_meta_q;
+  assign response.value = {high_sum[HIGH_W-1:0], s5_low_q};
+  assign response.keep = s5_keep_q;
 
   // Queue responses in request order
   lhj_fifo #(
@@ -285,7 +263,7 @@ module lhj_hist_cursor
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (s6_valid_q),
+      .in_valid_i (s5_valid_q),
       .in_ready_o (response_room),
       .in_data_i  (response),
       .out_valid_o(rsp_valid),
@@ -307,22 +285,25 @@ module lhj_hist_cursor
   `LHJ_ASSERT_HANDSHAKE(MetaRspStable_A, meta_rsp_valid_o, meta_rsp_ready_i, meta_rsp_offset_o,
                         clk_i, (rst_ni && !clear_i))
   `LHJ_ASSERT(OneRequester_A, !(addr_accept && meta_accept))
-  `LHJ_ASSERT(ResponseRoom_A, s6_valid_q |-> response_room)
+  `LHJ_ASSERT(ResponseRoom_A, s5_valid_q |-> response_room)
   `LHJ_ASSERT(OutstandingInRange_A, outstanding_q <= OUTSTANDING_W'(RSP_DEPTH))
   `LHJ_ASSERT(
       OutstandingMatches_A,
-      32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q) + 32'(s5_valid_q) + 32'(s6_valid_q))
+      32'(outstanding_q) == 32'(rsp_count) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) + 32'(s4_valid_q) + 32'(s5_valid_q))
   // A line with no kept slot can address the line past a range that ends at 2^48, and flush
   // drops it without using the address.
-  `LHJ_ASSERT(AddressNoWrap_A, s6_valid_q && (s6_meta_q || s6_keep_q != '0) |-> !high_sum[HIGH_W])
+  `LHJ_ASSERT(AddressNoWrap_A, s5_valid_q && (s5_meta_q || s5_keep_q != '0) |-> !high_sum[HIGH_W])
   `LHJ_ASSERT(HeadHasPrevious_A, head_accept |-> addr_req_i.part != '0)
   `LHJ_ASSERT(BankOfPart_A, accept |-> rmw_bank_o == part_bank(rmw_part_o))
   `LHJ_ASSERT(TuplesFitLine_A, addr_accept |-> 32'(addr_req_i.tuples) <= SLOTS)
   `LHJ_ASSERT_KNOWN(BaseKnown_A, s4_valid_q, s4_base_q)
   `LHJ_ASSERT(CursorWithinLimit_A,
               s4_valid_q && !s4_meta_q && !s4_head_q |-> s4_base_q.cursor <= s4_base_q.limit)
-  `LHJ_ASSERT(TakeWithinAmount_A, s4_valid_q |-> take <= s4_amount_q)
-  `LHJ_ASSERT(KeepFromFirstSlot_A, s5_valid_q && !s5_meta_q && keep != '0 |-> keep[first_slot])
+  `LHJ_ASSERT(
+      NextWithinLimit_A,
+      s4_valid_q && !s4_meta_q && !s4_head_q |-> s4_next_q >= s4_base_q.cursor && s4_next_q <= s4_base_q.limit)
+  `LHJ_ASSERT(TakeFitsLine_A, s4_valid_q |-> s4_next_q - s4_base_q.cursor <= LEN_W'(SLOTS))
+  `LHJ_ASSERT(KeepFromFirstSlot_A, s4_valid_q && !s4_meta_q && keep != '0 |-> keep[first_slot])
   `LHJ_ASSERT(KeepContiguous_A, addr_rsp_valid_o |-> slots_contiguous(addr_rsp_keep_o))
 
 endmodule
