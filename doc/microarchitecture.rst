@@ -332,7 +332,11 @@ cycle its B response is accepted.
 
 ``lhj_meta`` reads the end offsets in partition order and writes the counts
 array and then the end offsets array, 16 entries per 64-byte line, with strobes
-for the entries of a line that an array does not fill. Each response is
+for the entries of a line that an array does not fill. The distance between
+the arrays in lines, which it decodes from the partition bits, is held in a
+register that follows the job configuration one cycle late, so that the address
+add at the start of the walk begins at registers. This is safe because the
+metadata phase starts long after the configuration is loaded. Each response is
 registered before its count is subtracted, and a complete pair of a counts line
 and an end offsets line moves in one cycle into send registers, from which
 flush takes the counts line and then the end offsets line. The next pair is

@@ -168,9 +168,14 @@ OffsetStats MetaBench::run_offsets(const OffsetJob& job) {
     }
   }
 
+  // Load the job fields a cycle before the phase starts, as the fetch does
   top_->part_bits_i = job.bits;
   top_->meta_addr_i = job.meta_addr;
   top_->page_size_i = 0;
+
+  // Withdraw a response that an aborted job left offered, because hist has none between jobs
+  top_->offset_rsp_valid_i = 0;
+  step();
 
   OffsetStats stats;
   std::deque<Response> responses;

@@ -59,6 +59,7 @@ module lhj_meta
   logic [     ENTRIES-1:0]            filled_q;
   logic [LINE_INDEX_W-1:0]            counts_line_q;
   logic [LINE_INDEX_W-1:0]            ends_line_q;
+  logic [    NUMBER_W-1:0]            ends_lines_q;
 
   // Line pair being sent
   logic                               send_valid_q;
@@ -76,7 +77,7 @@ module lhj_meta
   logic                               start;
   logic                               drop;
   logic [    NUMBER_W-1:0]            partitions;
-  logic [LINE_INDEX_W-1:0]            ends_lines;
+  logic [    NUMBER_W-1:0]            ends_lines;
   logic [     ENTRY_W-1:0]            entry;
   logic [       LEN_W-1:0]            count;
   logic [     ENTRIES-1:0][LEN_W-1:0] counts;
@@ -91,8 +92,19 @@ module lhj_meta
   assign partitions = NUMBER_W'(1) << cfg_i.part_bits;
 
   // Place the end offsets one counts array further on, and at least one line
-  assign ends_lines = (partitions > NUMBER_W'(ENTRIES)) ? LINE_INDEX_W'(partitions >> ENTRY_W)
-      : LINE_INDEX_W'(1);
+  assign ends_lines = (partitions > NUMBER_W'(ENTRIES)) ? (partitions >> ENTRY_W) : NUMBER_W'(1);
+
+  // Register the line count of the end offsets
+  // The count is registered so that the address add at the walk start begins at
+  // registers. The configuration is loaded in the fetch and holds for the whole
+  // job, so a count one cycle old is current when the metadata phase starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ends_lines_q <= '0;
+    end else begin
+      ends_lines_q <= ends_lines;
+    end
+  end
 
   // Request end offsets in partition order
   assign offset_req_valid_o = walk_q && (requested_q != partitions);
@@ -140,7 +152,7 @@ module lhj_meta
         previous_end_q <= '0;
         filled_q <= '0;
         counts_line_q <= cfg_i.meta_addr[ADDR_W-1:LINE_ADDR_LSB];
-        ends_line_q <= cfg_i.meta_addr[ADDR_W-1:LINE_ADDR_LSB] + ends_lines;
+        ends_line_q <= cfg_i.meta_addr[ADDR_W-1:LINE_ADDR_LSB] + LINE_INDEX_W'(ends_lines_q);
       end
 
       // Count requests
@@ -256,6 +268,7 @@ module lhj_meta
   `LHJ_ASSERT(EndsNeverFall_A, receive |-> offset_rsp_i >= previous_end_q)
   `LHJ_ASSERT(CopyIntoFreeSend_A, copy |-> !send_valid_q)
   `LHJ_ASSERT(NoStartWhileBusy_A, start |-> idle_o)
+  `LHJ_ASSERT(PartBitsHeldAtStart_A, start |-> $stable(cfg_i.part_bits))
   `LHJ_ASSERT(NoResponseWhileIdle_A, offset_rsp_valid_i && !drop |-> walk_q)
   `LHJ_ASSERT(LinePairOrdered_A, written && send_ends_q |-> send_ends_line_q > send_counts_line_q)
   `LHJ_ASSERT(StrobesContiguous_A,
