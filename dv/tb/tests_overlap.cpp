@@ -2,167 +2,18 @@
 
 #include <algorithm>
 #include <array>
-#include <functional>
 #include <map>
 #include <vector>
 
 #include "control_kit.h"
 #include "job_builder.h"
 #include "lhj_regs.h"
+#include "overlap_kit.h"
 #include "tests.h"
-#include "verilated.h"
 
 namespace tb {
 
 namespace {
-
-// Room below the input for an output placed a few lines under it
-constexpr uint64_t kInputLead = 4096;
-
-// Strobed bytes outside the ranges that a job may write
-struct StrayWrites {
-  std::vector<AddressRange> allowed;
-  uint64_t origin = 0;
-  const char* origin_name = "output address";
-  size_t scanned = 0;
-  uint64_t bytes = 0;
-  uint64_t lowest = UINT64_MAX;
-  uint64_t highest = 0;
-  bool found = false;
-  uint32_t first_burst = 0;
-  uint64_t first_addr = 0;
-  unsigned first_burst_bytes = 0;
-};
-
-bool allowed(const StrayWrites& stray, uint64_t addr) {
-  for (const AddressRange& range : stray.allowed)
-    if (range.contains(addr)) return true;
-  return false;
-}
-
-long long offset(const StrayWrites& stray, uint64_t addr) { return (long long)(addr - stray.origin); }
-
-std::string first_stray_text(const Harness& h, const StrayWrites& stray) {
-  const WriteRecord& r = h.hbm.writes()[stray.first_burst];
-  return format("first write outside the ranges is burst AWADDR %s AWLEN %u AWID %u with %u stray bytes from %s "
-                "(%s %+lld), AW at cycle %llu, last W at cycle %llu",
-                hex(r.addr).c_str(), r.len, r.id, stray.first_burst_bytes, hex(stray.first_addr).c_str(),
-                stray.origin_name, offset(stray, stray.first_addr), (unsigned long long)r.aw_cycle,
-                (unsigned long long)r.last_w_cycle);
-}
-
-std::string stray_text(const Harness& h, const StrayWrites& stray) {
-  return format("%llu bytes written outside the ranges, from %s to %s (%s %+lld to %+lld), %s",
-                (unsigned long long)stray.bytes, hex(stray.lowest).c_str(), hex(stray.highest).c_str(),
-                stray.origin_name, offset(stray, stray.lowest), offset(stray, stray.highest),
-                first_stray_text(h, stray).c_str());
-}
-
-// Check the strobed bytes logged since the last scan
-void scan(Harness& h, StrayWrites& stray) {
-  const auto& bytes = h.hbm.byte_writes();
-  for (; stray.scanned < bytes.size(); ++stray.scanned) {
-    const ByteWrite& w = bytes[stray.scanned];
-    if (allowed(stray, w.addr)) continue;
-    ++stray.bytes;
-    stray.lowest = std::min(stray.lowest, w.addr);
-    stray.highest = std::max(stray.highest, w.addr);
-    if (stray.found) continue;
-
-    // Count the stray bytes of the first burst, which are logged together
-    stray.found = true;
-    stray.first_burst = w.burst;
-    stray.first_addr = w.addr;
-    for (size_t k = stray.scanned; k < bytes.size() && bytes[k].burst == w.burst; ++k)
-      stray.first_burst_bytes += !allowed(stray, bytes[k].addr);
-    progress(format("[%llu] %s", (unsigned long long)h.cycle(), first_stray_text(h, stray).c_str()));
-  }
-}
-
-// Checks of every cycle of a test. An RTL assertion would otherwise stop the
-// simulator at once, so it is turned into a failure that names the job.
-class Watch {
- public:
-  explicit Watch(Harness& h) : h_(h) {
-    Verilated::threadContextp()->fatalOnError(false);
-    h_.monitor = [this](const PortSample&, uint64_t cycle) { check(cycle); };
-  }
-  ~Watch() {
-    h_.monitor = nullptr;
-    Verilated::threadContextp()->fatalOnError(true);
-  }
-
-  // Job named in a failure, and the stray writes followed while it runs
-  std::string job = "the setup";
-  StrayWrites* stray = nullptr;
-
-  void check(uint64_t cycle) {
-    if (stray) scan(h_, *stray);
-    if (Verilated::threadContextp()->gotError())
-      throw TestFailure(format("%s: RTL assertion failed by cycle %llu (see the %%Error line above)", job.c_str(),
-                               (unsigned long long)cycle));
-  }
-
- private:
-  Harness& h_;
-};
-
-// Follow the stray writes of one job until it is checked
-class Follow {
- public:
-  Follow(Watch& watch, StrayWrites& stray, const std::string& job) : watch_(watch) {
-    watch_.job = job;
-    watch_.stray = &stray;
-  }
-  ~Follow() { watch_.stray = nullptr; }
-
- private:
-  Watch& watch_;
-};
-
-// Clear the logs and the checker's job state before one job
-void begin_job(Harness& h, const lhj::Job& j) {
-  h.hbm.clear_logs();
-  h.checker.read_windows.assign(1, {j.in_addr, j.in_addr + j.in_bytes()});
-  h.checker.request_valid_cycles = 0;
-  h.checker.error_seen = false;
-}
-
-// Submit a job, take its record and compare it with the job's length. The
-// result is the first finding, or empty.
-std::string run_to_record(Harness& h, Watch& watch, const lhj::Job& j, const std::string& name, uint64_t limit,
-                          StrayWrites& stray) {
-  // Submit and wait, keeping the first stray write in a failure
-  h.set_deadline(h.cycle() + limit, name);
-  try {
-    h.submit(j);
-    progress(format("[%llu] submit %s", (unsigned long long)h.cycle(), name.c_str()));
-    unsigned waiting = 0;
-    while ((waiting = h.completions_waiting()) == 0) h.step(16);
-    if (waiting > 1) h.fail(format("CPL_COUNT %u with one job submitted", waiting));
-  } catch (const TestFailure& failure) {
-    h.clear_deadline();
-    if (!stray.found) throw;
-    throw TestFailure(format("%s, after %s", failure.what(), stray_text(h, stray).c_str()));
-  }
-  h.clear_deadline();
-
-  if (h.hbm.reads_outstanding() || h.hbm.writes_outstanding() || h.checker.aw_without_data() ||
-      h.checker.w_without_address())
-    h.fail(format("%s: completion posted with %zu reads and %zu writes outstanding", name.c_str(),
-                  h.hbm.reads_outstanding(), h.hbm.writes_outstanding()));
-  const Completion record = h.pop_completion();
-  watch.check(h.cycle());
-  progress(format("[%llu] done: status 0x%02x (%s) count %u", (unsigned long long)h.cycle(), record.status,
-                  status_name(record.status), record.count));
-
-  std::string finding;
-  if (record.tag != j.tag || record.status != LHJ_STATUS_OK || record.count != j.length)
-    finding = format("completion tag %u status 0x%02x (%s) count %u, expected tag %u status OK count %u", record.tag,
-                     record.status, status_name(record.status), record.count, j.tag, j.length);
-  if (stray.found) finding += (finding.empty() ? "" : ", and ") + stray_text(h, stray);
-  return finding.empty() ? finding : name + ": " + finding;
-}
 
 // First tuple of every partition's range as the count pass finds it, with
 // the end of the output last. The pass reads the input before any write.
@@ -305,36 +156,6 @@ RunOptions set_fabric(Harness& h, bool busy) {
 }
 
 const char* fabric_name(bool busy) { return busy ? "random fabric with backpressure" : "fixed fabric"; }
-
-// A clean job of the same format on fresh ranges, checked against the model
-void run_clean_after(Harness& h, Watch& watch, const lhj::Job& previous, uint32_t length, const std::string& label,
-                     const RunOptions& options) {
-  lhj::Job j = make_job(h, length, previous.tuple_code, previous.key64, previous.hash_mode, previous.bits,
-                        previous.shift);
-  j.hash_const = previous.hash_const;
-  fill(h, j);
-  watch.job = format("job '%s' (%s)", label.c_str(), describe(j).c_str());
-  run_checked(h, j, label, options);
-}
-
-// Run a step that may fail, keeping its failure as a finding
-bool keep_finding(std::vector<std::string>& findings, const std::string& what, const std::function<void()>& run) {
-  try {
-    run();
-  } catch (const TestFailure& failure) {
-    findings.push_back(what.empty() ? failure.what() : what + ": " + failure.what());
-    return false;
-  }
-  return true;
-}
-
-// Print every finding and fail with the first
-void report(Harness& h, const std::vector<std::string>& findings) {
-  if (findings.empty()) return;
-  for (size_t i = 0; i < findings.size(); ++i) progress(format("  finding %zu: %s", i + 1, findings[i].c_str()));
-  throw TestFailure(format("%s (%zu finding%s in all, seed %llu)", findings[0].c_str(), findings.size(),
-                           findings.size() == 1 ? "" : "s", (unsigned long long)h.seed));
-}
 
 // Once the first half has been written over the second, the scatter pass
 // reads odd keys where the count pass found even ones
