@@ -3,6 +3,8 @@
 #include "overlap_kit.h"
 
 #include <algorithm>
+#include <array>
+#include <map>
 
 #include "control_kit.h"
 #include "job_builder.h"
@@ -115,6 +117,61 @@ std::string run_to_record(Harness& h, Watch& watch, const lhj::Job& j, const std
                      record.status, status_name(record.status), record.count, j.tag, j.length);
   if (stray.found) finding += (finding.empty() ? "" : ", and ") + stray_text(h, stray);
   return finding.empty() ? finding : name + ": " + finding;
+}
+
+std::vector<uint32_t> partition_starts(const Harness& h, const lhj::Job& j) {
+  std::vector<uint32_t> starts(j.partitions() + 1, 0);
+  std::vector<uint8_t> key(8);
+  for (uint32_t i = 0; i < j.length; ++i) {
+    h.memory.read_block(j.in_addr + uint64_t(i) * j.tuple_bytes(), key.data(), j.key_bytes());
+    ++starts[partition_of(j, key.data()) + 1];
+  }
+  for (unsigned p = 0; p < j.partitions(); ++p) starts[p + 1] += starts[p];
+  return starts;
+}
+
+std::string check_partition_ranges(const Harness& h, const lhj::Job& j, const std::vector<uint32_t>& starts) {
+  struct Tuple {
+    std::array<uint8_t, 8> key{};
+    unsigned key_bytes = 0;
+  };
+  std::map<std::pair<uint32_t, uint32_t>, Tuple> written;
+  const uint64_t out_end = j.out_addr + j.in_bytes();
+  for (const ByteWrite& w : h.hbm.byte_writes()) {
+    if (w.addr < j.out_addr || w.addr >= out_end) continue;
+    const uint32_t index = uint32_t((w.addr - j.out_addr) / j.tuple_bytes());
+    const unsigned byte = unsigned((w.addr - j.out_addr) % j.tuple_bytes());
+    Tuple& tuple = written[{w.burst, index}];
+    if (byte < j.key_bytes()) tuple.key[byte] = w.value, ++tuple.key_bytes;
+  }
+
+  uint64_t misplaced = 0, unplaced = 0;
+  uint64_t first_cycle = UINT64_MAX;
+  std::string first;
+  for (const auto& [where, tuple] : written) {
+    if (tuple.key_bytes != j.key_bytes()) {
+      ++unplaced;
+      continue;
+    }
+    const unsigned p = partition_of(j, tuple.key.data());
+    const uint32_t index = where.second;
+    if (index >= starts[p] && index < starts[p + 1]) continue;
+    ++misplaced;
+    const WriteRecord& r = h.hbm.writes()[where.first];
+    if (r.aw_cycle >= first_cycle) continue;
+    first_cycle = r.aw_cycle;
+    const std::string range = starts[p + 1] == starts[p]
+                                  ? std::string("no tuples")
+                                  : format("tuples %u to %u", starts[p], starts[p + 1] - 1);
+    first = format("burst AWADDR %s AWID %u (AW at cycle %llu) writes a tuple of partition %u at output tuple %u, "
+                   "and the count pass gave partition %u %s",
+                   hex(r.addr).c_str(), r.id, (unsigned long long)r.aw_cycle, p, index, p, range.c_str());
+  }
+  progress(format("  %zu tuple writes: %llu outside their partition's range, %llu without their key in the burst",
+                  written.size(), (unsigned long long)misplaced, (unsigned long long)unplaced));
+  if (!misplaced) return "";
+  return format("%llu tuples written outside their partition's range, the first by %s", (unsigned long long)misplaced,
+                first.c_str());
 }
 
 void run_clean_after(Harness& h, Watch& watch, const lhj::Job& previous, uint32_t length, const std::string& label,

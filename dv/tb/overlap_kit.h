@@ -73,6 +73,15 @@ void begin_job(Harness& h, const lhj::Job& j);
 std::string run_to_record(Harness& h, Watch& watch, const lhj::Job& j, const std::string& name, uint64_t limit,
                           StrayWrites& stray);
 
+// First tuple of every partition's range as the count pass finds it, with
+// the end of the output last. The pass reads the input before any write.
+std::vector<uint32_t> partition_starts(const Harness& h, const lhj::Job& j);
+
+// Check that every tuple written to the output lies in the range of the
+// partition of its written key. A tuple whose key bytes are not in the same
+// burst cannot be placed and is only counted.
+std::string check_partition_ranges(const Harness& h, const lhj::Job& j, const std::vector<uint32_t>& starts);
+
 // A clean job of the same format on fresh ranges, checked against the model
 void run_clean_after(Harness& h, Watch& watch, const lhj::Job& previous, uint32_t length, const std::string& label,
                      const RunOptions& options);
