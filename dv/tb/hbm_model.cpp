@@ -23,6 +23,7 @@ void HbmModel::clear_logs() {
   reads_.clear();
   writes_.clear();
   byte_writes_.clear();
+  read_beats_.clear();
   read_base_ = read_sequence_;
   write_base_ = write_sequence_;
 }
@@ -106,6 +107,8 @@ HbmDrive HbmModel::drive(uint64_t cycle) {
         value |= uint32_t(memory_.read(beat_addr + word * 4 + byte)) << (8 * byte);
       out.r_data[word] = value;
     }
+    driven_addr_ = beat_addr;
+    driven_data_ = out.r_data;
   } else {
     read_selected_ = -1;
   }
@@ -160,6 +163,7 @@ void HbmModel::observe(const PortSample& s, uint64_t cycle) {
 
   // Advance read data
   if (read_selected_ >= 0 && s.r_valid && s.r_ready) {
+    if (log_read_data) read_beats_.push_back({driven_addr_, driven_data_, cycle});
     auto& queue = read_queues_[read_selected_];
     ReadBurst& burst = queue.front();
     if (burst.beat == burst.len) {

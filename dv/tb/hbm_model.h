@@ -80,6 +80,12 @@ struct ReadRecord {
   uint64_t done_cycle;
 };
 
+struct ReadBeat {
+  uint64_t addr;
+  Beat data;
+  uint64_t cycle;
+};
+
 struct WriteRecord {
   uint64_t addr;
   unsigned id;
@@ -106,6 +112,8 @@ class HbmModel {
   bool hold_b = false;
   // Withhold the data of the oldest outstanding read burst while set
   bool hold_oldest_read = false;
+  // Log the address and data of every accepted read beat
+  bool log_read_data = false;
 
   void reset();
   void clear_logs();
@@ -120,6 +128,7 @@ class HbmModel {
   const std::vector<ReadRecord>& reads() const { return reads_; }
   const std::vector<WriteRecord>& writes() const { return writes_; }
   const std::vector<ByteWrite>& byte_writes() const { return byte_writes_; }
+  const std::vector<ReadBeat>& read_beats() const { return read_beats_; }
 
  private:
   struct ReadBurst {
@@ -160,6 +169,8 @@ class HbmModel {
   std::array<std::deque<ReadBurst>, kReadIds> read_queues_;
   int read_active_ = -1;
   int read_selected_ = -1;
+  uint64_t driven_addr_ = 0;
+  Beat driven_data_{};
   uint64_t read_sequence_ = 0;
   uint64_t read_base_ = 0;
 
@@ -174,6 +185,7 @@ class HbmModel {
   std::vector<ReadRecord> reads_;
   std::vector<WriteRecord> writes_;
   std::vector<ByteWrite> byte_writes_;
+  std::vector<ReadBeat> read_beats_;
 };
 
 }  // namespace tb
