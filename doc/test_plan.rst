@@ -513,6 +513,25 @@ byte for byte against the model.
 A test runs all its jobs and fails at its end with the first finding, unless a
 job does not complete or an assertion fires.
 
+The bound tests build the overlap so that the scatter pass reads more tuples of
+one partition than the count pass found, and so check the bound on every
+partition's writes. The fabric model logs the data of every read beat, from
+which the testbench rebuilds the input as the scatter pass read it and
+partitions it with the reference model. The count-pass beats must equal the
+input as it was submitted. Besides the checks above, a bound test fails when a
+byte is written twice, when a metadata write strobes a byte beyond the two
+arrays or has its AW ahead of an output write, or when the job's layout was not
+met. The layout is met when the hot partition's range runs out exactly between
+the two input tuples that the job was built for, and when every partition with
+an empty range that the job feeds receives tuples. A missed layout means that
+writes landed later than the job's lead allows. The lead is 16 KB, twice the
+lead at which every job of the list still met its layout with writes
+throttled, and you can change it with ``+lead+BYTES``. The output is compared
+with a scatter in which each partition keeps the first tuples that it read, up
+to its count, and the metadata with the counts of both passes. These
+comparisons are printed only, because the specification leaves the contents
+undefined.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 55 25
@@ -526,6 +545,12 @@ job does not complete or an assertion fires.
    * - ``overlap_random``
      - six jobs per seed (``+jobs+N``) of uniform keys with a random tuple size, key width, mode and shift, and 200 to 2,500 tuples (200 to 1,200 of 64 bytes). The first three jobs use 1 bit, 12 bits and 10 or 11 bits, and the others 1 to 12. The input starts at any byte, and the output is placed in turn at the input's line, one to four lines below it and at the line half way into the input. Jobs alternate between the fixed fabric and the random fabric with backpressure. Seeds 1 to 3.
      - Validation, overlapping ranges
+   * - ``bound_run``
+     - 18 jobs with the output range at the 64-byte aligned input address, each a tuple size and key width at 1 to 4 bits, five of them in hash mode. The partition below the hot one holds the hot partition's range, and the hot partition's tuples just ahead of that range are copied over it before the scatter pass reads it, so the hot partition reads one run of about twice its count. The first dropped tuple starts at byte 0 or 32 of its input line, or inside a 32-byte beat, and the range ends at a line end or inside a line that it shares with the next partition. Seed 1 runs on the fixed fabric. Seed 2 (``+fabric+1``) has AWREADY and WREADY high with a probability of 0.25, B withheld in a quarter of the cycles and 200 to 400 cycles of latency, so writes queue behind their credits. Seed 3 (``+fabric+2``) runs on the random fabric with backpressure on every channel, whose read gaps break the run into groups.
+     - Validation, overlapping ranges, Writes
+   * - ``bound_alternate``
+     - eight jobs, each tuple size with both key widths at 2 or 3 bits, two of them in hash mode, with the input half a tuple past the 64-byte aligned output. A written slot gives the input tuple under it the key field that the written tuple holds half a tuple in. Partition 1's tuples ahead of its range carry a repeating pattern of 32-byte groups of partitions 1, 0, 1, 2, 1, 1, 0 and 4 (2 again at 2 bits), so partition 1 is read in every other group, partition 0 fills its range in between, and partitions 2 and 4, whose ranges are empty and lie between partitions with tuples, receive tuples. Partition 1's range runs out before a group of another partition, between two of its own groups, or inside a group. Seeds 1 to 3 run on the fabrics of ``bound_run``.
+     - Validation, overlapping ranges, Writes
    * - ``overlap_paged``
      - paged build. Three jobs (8-byte tuples at 1 bit with odd keys in the first half and even keys in the second on 4 KB pages, a 16-byte hash job at 4 bits on 8 KB pages with backpressure, and 64-byte tuples at 3 bits on 4 KB pages), each with the aligned pages over its input at the head of the ring and enough other pages behind them for any split of its tuples. Each must complete ``OK`` with its length, write only in the pages it took and its directory (``lhj::check_paged_bounds``), and leave ``PAGE_COUNT`` as the ring mirror gives it. The pages left over are discarded before the clean job. The interface specification only asks that pages not overlap the input and gives no outcome when they do, so this test holds the paged build to the outcome that it gives for overlapping ranges of the contiguous build.
      - Validation, paged build
