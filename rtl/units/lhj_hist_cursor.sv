@@ -114,8 +114,8 @@ module lhj_hist_cursor
   assign accept = addr_accept || meta_accept;
 
   // Read the cursor and add the line's tuples to it
-  // A held head reads the entry of the partition before it instead, whose cursor plus room is
-  // the start of the head's partition. The bank forwards an update still in its pipeline.
+  // A held head reads the entry of the partition before it instead, whose limit is the start
+  // of the head's partition. The bank forwards an update still in its pipeline.
   assign head_accept = addr_accept && addr_req_i.head;
   assign rmw_valid_o = accept;
   assign rmw_part_o = meta_accept ? meta_req_part_i :
