@@ -27,7 +27,12 @@ module lhj_hist_bank_props
     input cursor_entry_t             rdata_o,
     input logic                      write_i,
     input logic          [ROW_W-1:0] waddr_i,
-    input cursor_entry_t             wdata_i
+    input cursor_entry_t             wdata_i,
+
+    input logic                      ram_write,
+    input logic          [ROW_W-1:0] ram_waddr,
+    input cursor_entry_t             ram_wdata,
+    input cursor_entry_t             ram_rdata
 );
 
   localparam int unsigned STAGES = 3;
@@ -46,6 +51,12 @@ module lhj_hist_bank_props
   logic [LEN_W-1:0] take;
   logic rmw_watched;
   logic rmw_in_flight;
+  logic rmw_behind_write;
+  logic stored_known_q;
+  cursor_entry_t stored_q;
+  logic ram_read_watched;
+  logic [1:0] ram_read_q;
+  cursor_entry_t [1:0] ram_read_entry_q;
 
   // Pick the row to shadow
   // The proof lets the solver choose a row after each reset, and the
@@ -84,6 +95,8 @@ module lhj_hist_bank_props
   assign rmw_watched = stage_valid_q[STAGES-1] && (stage_row_q[STAGES-1] == watched_row);
   assign rmw_in_flight = rmw_valid_i || (stage_valid_q[STAGES-2:0] != '0)
       || (stage_valid_q[STAGES-1] && stage_write_q[STAGES-1]);
+  assign rmw_behind_write = rmw_valid_i && stage_valid_q[0] && stage_write_q[0]
+      && (rmw_row_i == stage_row_q[0]);
 
   // Clip a bounded amount to the room left below the limit of the watched row
   always_comb begin
@@ -104,6 +117,35 @@ module lhj_hist_bank_props
     end else if (rmw_watched && stage_write_q[STAGES-1]) begin
       entry_q.cursor <= entry_q.cursor + take;
     end
+  end
+
+  // Follow the watched row of the RAM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_known_q <= 1'b0;
+    end else if (ram_write && (ram_waddr == watched_row)) begin
+      stored_known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_write && (ram_waddr == watched_row)) stored_q <= ram_wdata;
+  end
+
+  // Note each RAM read of the watched row and the entry it must return
+  assign ram_read_watched = (rmw_valid_i && (rmw_row_i == watched_row))
+      || (read_i && (raddr_i == watched_row));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_read_q <= '0;
+    end else begin
+      ram_read_q <= {ram_read_q[0], ram_read_watched && stored_known_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ram_read_entry_q <= {ram_read_entry_q[0], stored_q};
   end
 
   // Expect a plain read to return the count of its request cycle
@@ -129,11 +171,25 @@ module lhj_hist_bank_props
 
   // Model the users in lhj_hist
   // Plain writes come from the clear walk and the prefix pass, while no
-  // read-modify-write is in flight.
+  // read-modify-write is in flight. Bounded requests come only from the cursor
+  // lookup of the scatter pass and unbounded ones only from the count pass, and
+  // the two passes never overlap, so a request right behind a write to its row
+  // has the bound flag of that write. The bank sums the two amounts under one
+  // bound in that case (NearSameBound_A).
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       HistBankEnvOneReader_M : assume (!(rmw_valid_i && read_i));
       HistBankEnvWriteAlone_M : assume (!write_i || !rmw_in_flight);
+      HistBankEnvSameBound_M : assume (!rmw_behind_write || rmw_bound_i == stage_bound_q[0]);
+    end
+  end
+
+  // Model the RAM for the watched row
+  // The proof cuts the RAM read data free, and a read of the watched row
+  // returns two cycles later the entry the row held when the read was issued.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      HistBankEnvRam_M : assume (!ram_read_q[1] || ram_rdata == ram_read_entry_q[1]);
     end
   end
 
@@ -141,6 +197,7 @@ module lhj_hist_bank_props
     if (rst_ni) begin
       HistBankValid_A : assert (rmw_valid_o == stage_valid_q[STAGES-1]);
       HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == entry_q);
+      HistBankStored_A : assert (!known_q || (stored_known_q && stored_q == entry_q));
       HistBankRead_A :
       assert (!(read_valid_q[1] && read_known_q[1]) || rdata_o == read_expected_q[1]);
       HistBankBusy_A : assert (busy_o == (stage_valid_q != '0));
@@ -149,8 +206,11 @@ module lhj_hist_bank_props
 `else
   `LHJ_ASSERT(HistBankEnvOneReader_M, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(HistBankEnvWriteAlone_M, write_i |-> !rmw_in_flight)
+  `LHJ_ASSERT(HistBankEnvSameBound_M, rmw_behind_write |-> rmw_bound_i == stage_bound_q[0])
+  `LHJ_ASSERT(HistBankEnvRam_M, ram_read_q[1] |-> ram_rdata == ram_read_entry_q[1])
   `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[STAGES-1])
   `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == entry_q)
+  `LHJ_ASSERT(HistBankStored_A, known_q |-> stored_known_q && stored_q == entry_q)
   `LHJ_ASSERT(HistBankRead_A, read_valid_q[1] && read_known_q[1] |-> rdata_o == read_expected_q[1])
   `LHJ_ASSERT(HistBankBusy_A, busy_o == (stage_valid_q != '0))
 `endif
