@@ -198,6 +198,7 @@ module lhj_hist_bank_props
     if (rst_ni) begin
       HistBankValid_A : assert (rmw_valid_o == stage_valid_q[STAGES-1]);
       HistBankCount_A : assert (!(rmw_watched && known_q) || rmw_base_o == entry_q);
+      HistBankNext_A : assert (!(rmw_watched && known_q) || rmw_next_o == entry_q.cursor + take);
       HistBankStored_A : assert (!known_q || (stored_known_q && stored_q == entry_q));
       HistBankRead_A :
       assert (!(read_valid_q[1] && read_known_q[1]) || rdata_o == read_expected_q[1]);
@@ -211,6 +212,7 @@ module lhj_hist_bank_props
   `LHJ_ASSERT(HistBankEnvRam_M, ram_read_q[1] |-> ram_rdata == ram_read_entry_q[1])
   `LHJ_ASSERT(HistBankValid_A, rmw_valid_o == stage_valid_q[STAGES-1])
   `LHJ_ASSERT(HistBankCount_A, rmw_watched && known_q |-> rmw_base_o == entry_q)
+  `LHJ_ASSERT(HistBankNext_A, rmw_watched && known_q |-> rmw_next_o == entry_q.cursor + take)
   `LHJ_ASSERT(HistBankStored_A, known_q |-> stored_known_q && stored_q == entry_q)
   `LHJ_ASSERT(HistBankRead_A, read_valid_q[1] && read_known_q[1] |-> rdata_o == read_expected_q[1])
   `LHJ_ASSERT(HistBankBusy_A, busy_o == (stage_valid_q != '0))
