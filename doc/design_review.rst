@@ -420,12 +420,51 @@ O5 to O7 were found at integration.
      - Flush merges pieces of one line only in ``PHASE_DRAIN`` and ``PHASE_SETTLE``. Elsewhere the two pieces go as separate writes with disjoint strobes, which only an overlapping job produces.
      - top ``overlap_random`` seed 1
    * - O6
-     - The contiguous build synthesized whole (``make synth``). The bounded update put the room compare and the take in front of the cursor's 32-bit add inside the one-cycle forwarding loop of a cursor bank, and the forwarding select now fans out to 64 bits, so the bank's write data missed 2.5 ns by 207.1 ps.
+     - The contiguous build synthesized whole (``make synth``). The bounded update put the room compare and the take in front of the cursor's 32-bit add inside the one-cycle forwarding loop of a cursor bank, and the forwarding select fans out to 64 bits, so the bank's write data missed 2.5 ns by 207.1 ps, and by 168.2 ps with the cursor's upper bits stepped beside a 4-bit add.
      - timing failure
-     - The cursor's upper bits are incremented beside a 4-bit add of the take and selected by its carry, and the room is stepped the same way, which gives -168.2 ps. The rest lies in the select's fan-out, which the layout buffers. Both layouts meet the clock, and the README lists the synthesis miss.
-     - ``make synth``; ``make pnr``; proof ``hist_bank_rows2``, ``hist_bank_rows4``
+     - Rows T1 to T3 below.
+     - ``make synth``
    * - O7
      - The paged build synthesized whole. It sends no first slots, so fill's hold flag and the drain's held word only ever load zero, and synthesis refused these registers without a reset as constants of unknown power-up value.
      - build failure
      - Both registers are reset.
      - ``make synth``
+
+Counter bank timing
+-------------------
+
+The counter banks of the contiguous build were restructured so that the
+whole build meets 2.5 ns in synthesis (O6). Two reviewers who had no part in
+the change worked it through against the tree before it: one on a first form
+and one on the form that ships, with the requirements, the design documents and
+the change. Updates of one row one to four cycles apart and in runs, bounded
+and unbounded, crossing the limit mid-run, at it and after it, heads and meta
+lookups right behind a write, plain writes beside read-modify-writes, aborts
+mid-run, cursors and limits at 0 and near 2^32, and the lookup's response credit
+were found sound in both forms. A differential testbench of the old and new
+cursor lookup with eight banks matched on 60 seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Any update of a bank. The forwarding select chose the base among the RAM entry and the writes one and two cycles back, and the room compare, the take and the carry chains of the cursor and the room followed it in the same cycle, so every add started behind a select that drives 64 bits.
+     - timing failure
+     - The entry holds the limit beside the cursor, which no update changes. The bank registers the RAM entry and writes in its third stage. Every source of the next cursor (the entry, the writes two and three cycles back, and each possible base of a write right ahead advanced by the sum of both amounts) is stepped from registers a cycle ahead into a sum and a clip flag, and the clip to the limit follows the selects. ``make synth`` gives +129.3 ps on the contiguous build.
+     - ``make synth``; proof ``hist_bank_rows2``, ``hist_bank_rows4``; top ``overlap_*``, ``bound_run``, ``bound_alternate``
+   * - T2
+     - A request right behind a write to its row with the other bound flag. The sum of both amounts, stepped under the later request's flag, is not the two updates one after the other (a bounded update clipped to the limit followed by an unbounded one writes past the limit). The bank proof found it with its environment free.
+     - proof environment
+     - None in the RTL, because bounded requests come only from the scatter-pass lookup and unbounded ones only from the count pass, which never overlap. ``NearSameBound_A`` checks it in simulation, and the proof assumes it (``HistBankEnvSameBound_M``).
+     - proof ``hist_bank_rows2``, ``hist_bank_rows4``; assertion ``NearSameBound_A``
+   * - T3
+     - ``uc2_zipf_bank``, ``fold_zipf_step9`` and ``uc1``. With the take computed in the cursor lookup from the base, a line address took one cycle more, and the scatter pass ran 0.5% slower (1.652 against 1.660 tuples per cycle in ``fold_zipf_step9``).
+     - throughput
+     - The bank returns the updated cursor beside the base, the take is the cursor's advance, and the keep mask and the address's low half share one stage, so a response leaves six cycles after its request as before. Every rate of the README is as on release 1.0.3.
+     - top ``uc1``, ``uc2_zipf``, ``uc2_zipf_bank``, ``fold_zipf_step9``
