@@ -441,8 +441,8 @@ the change. Updates of one row one to four cycles apart and in runs, bounded
 and unbounded, crossing the limit mid-run, at it and after it, heads and meta
 lookups right behind a write, plain writes beside read-modify-writes, aborts
 mid-run, cursors and limits at 0 and near 2^32, and the lookup's response credit
-were found sound in both forms. A differential testbench of the old and new
-cursor lookup with eight banks matched on 60 seeds.
+were found sound in both forms. A differential testbench of the old cursor
+lookup and the first form, with eight banks, matched on 60 seeds.
 
 .. list-table::
    :header-rows: 1
