@@ -442,7 +442,10 @@ and unbounded, crossing the limit mid-run, at it and after it, heads and meta
 lookups right behind a write, plain writes beside read-modify-writes, aborts
 mid-run, cursors and limits at 0 and near 2^32, and the lookup's response credit
 were found sound in both forms. A differential testbench of the old cursor
-lookup and the first form, with eight banks, matched on 60 seeds.
+lookup and the first form, with eight banks, matched on 60 seeds, and a
+testbench of the shipped bank against an in-order model matched on 8 seeds of
+about 120,000 lookups each, at 4 rows in flip-flops and 512 rows on the macro
+RAM model.
 
 .. list-table::
    :header-rows: 1
@@ -461,10 +464,15 @@ lookup and the first form, with eight banks, matched on 60 seeds.
    * - T2
      - A request right behind a write to its row with the other bound flag. The sum of both amounts, stepped under the later request's flag, is not the two updates one after the other (a bounded update clipped to the limit followed by an unbounded one writes past the limit). The bank proof found it with its environment free.
      - proof environment
-     - None in the RTL, because bounded requests come only from the scatter-pass lookup and unbounded ones only from the count pass, which never overlap. ``NearSameBound_A`` checks it in simulation, and the proof assumes it (``HistBankEnvSameBound_M``).
+     - None in the RTL, because bounded requests come only from the scatter-pass lookup and unbounded ones only from the count pass, which never overlap. ``NearSameBound_A`` checks it in simulation in both orders, and the proof assumes it (``HistBankEnvSameBound_M``).
      - proof ``hist_bank_rows2``, ``hist_bank_rows4``; assertion ``NearSameBound_A``
    * - T3
      - ``uc2_zipf_bank``, ``fold_zipf_step9`` and ``uc1``. With the take computed in the cursor lookup from the base, a line address took one cycle more, and the scatter pass ran 0.5% slower (1.652 against 1.660 tuples per cycle in ``fold_zipf_step9``).
      - throughput
      - The bank returns the updated cursor beside the base, the take is the cursor's advance, and the keep mask and the address's low half share one stage, so a response leaves six cycles after its request as before. Every rate of the README is as on release 1.0.3.
      - top ``uc1``, ``uc2_zipf``, ``uc2_zipf_bank``, ``fold_zipf_step9``
+   * - T4
+     - ``smoke`` seed 1, first job. The count unit ends the count pass once no bank is busy, and a bank is now busy for three stages, so the prefix walk, the scatter pass and the completion come one cycle later than on release 1.0.3 in every job with tuples (cycle 802 against 801 for the post).
+     - latency, one cycle a job
+     - None. Ending the count pass on the first two stages alone would be safe, because the prefix's first read comes three cycles after the last write, but it changes the RTL after the layout for one cycle a job. The README states it.
+     - top ``smoke``; the rates of the README

@@ -262,7 +262,7 @@ module lhj_hist_bank
   `LHJ_ASSERT(OneReader_A, !(rmw_valid_i && read_i))
   `LHJ_ASSERT(OneWriter_A, !(rmw_write && write_i))
   `LHJ_ASSERT(CountNoWrap_A, rmw_write && !s3_bound_q |-> !wide_sum[LEN_W])
-  `LHJ_ASSERT(NearSameBound_A, s3_valid_q && s3_near_q && ahead_bound_q |-> s3_bound_q)
+  `LHJ_ASSERT(NearSameBound_A, s3_valid_q && s3_near_q |-> s3_bound_q == ahead_bound_q)
   `LHJ_ASSERT(
       NextFromBase_A,
       rmw_write && (!s3_bound_q || base.cursor <= base.limit) |-> (LEN_W + 1)'(next.cursor) == expected)
