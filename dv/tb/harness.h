@@ -91,4 +91,11 @@ uint64_t timed_write(Harness& h, uint32_t addr, uint32_t data);
 // Cycles from presenting a register write on an idle port to its last handshake
 unsigned write_lag(Harness& h);
 
+// Read a little-endian 32-bit word of the memory model
+inline uint32_t read_word(const Harness& h, uint64_t addr) {
+  uint32_t value = 0;
+  for (unsigned b = 0; b < 4; ++b) value |= uint32_t(h.memory.read(addr + b)) << (8 * b);
+  return value;
+}
+
 }  // namespace tb

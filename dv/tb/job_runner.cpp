@@ -176,11 +176,6 @@ static void check_invariants(Harness& h, const JobCase& c) {
   for (uint64_t i = 0; i < out.size(); ++i) out[i] = h.memory.read(j.out_addr + i);
   auto in_tuple = [&](uint32_t i) { return std::string_view(reinterpret_cast<const char*>(&c.input[uint64_t(i) * size]), size); };
   auto out_tuple = [&](uint32_t i) { return std::string_view(reinterpret_cast<const char*>(&out[uint64_t(i) * size]), size); };
-  auto read32 = [&](uint64_t addr) {
-    uint32_t value = 0;
-    for (unsigned b = 0; b < 4; ++b) value |= uint32_t(h.memory.read(addr + b)) << (8 * b);
-    return value;
-  };
 
   // Partition every input tuple
   std::vector<unsigned> part(n);
@@ -209,8 +204,8 @@ static void check_invariants(Harness& h, const JobCase& c) {
   // Check metadata and partition ranges
   uint32_t end = 0;
   for (unsigned p = 0; p < partitions; ++p) {
-    const uint32_t count = read32(j.meta_addr + 4ull * p);
-    const uint32_t end_offset = read32(j.meta_addr + array_offset + 4ull * p);
+    const uint32_t count = read_word(h, j.meta_addr + 4ull * p);
+    const uint32_t end_offset = read_word(h, j.meta_addr + array_offset + 4ull * p);
     end += counts[p];
     if (count != counts[p] || end_offset != end)
       job_fail(c, format("partition %u metadata count %u end %u, input gives %u and %u", p, count, end_offset,

@@ -34,6 +34,37 @@ std::string first_stray_text(const Harness& h, const StrayWrites& stray) {
 
 }  // namespace
 
+const char* fabric_name(Fabric fabric) {
+  switch (fabric) {
+    case Fabric::Fixed:
+      return "fixed fabric";
+    case Fabric::WritePressure:
+      return "AW and W throttled, 200 to 400 cycles of latency";
+    default:
+      return "random fabric with backpressure";
+  }
+}
+
+RunOptions set_fabric(Harness& h, Fabric fabric) {
+  if (fabric == Fabric::Busy) return busy_fabric(h);
+  if (fabric == Fabric::Fixed) {
+    fixed_fabric(h);
+    return RunOptions{};
+  }
+
+  // Throttle AW and W and answer late
+  h.hbm.config = HbmConfig{};
+  h.hbm.config.backpressure = true;
+  h.hbm.config.gaps = true;
+  h.hbm.config.channels = kChannelAw | kChannelW | kChannelB;
+  h.hbm.config.ready_probability = 0.25;
+  h.hbm.config.min_latency = 200;
+  h.hbm.config.max_latency = 400;
+  RunOptions options;
+  options.slowdown = 8;
+  return options;
+}
+
 std::string stray_text(const Harness& h, const StrayWrites& stray) {
   return format("%llu bytes written outside the ranges, from %s to %s (%s %+lld to %+lld), %s",
                 (unsigned long long)stray.bytes, hex(stray.lowest).c_str(), hex(stray.highest).c_str(),

@@ -15,6 +15,13 @@ namespace tb {
 // Room below the input for an output placed a few lines under it
 constexpr uint64_t kInputLead = 4096;
 
+// Memory timing of a test
+enum class Fabric { Fixed, WritePressure, Busy };
+
+// Set the memory timing and return the run options that go with it
+RunOptions set_fabric(Harness& h, Fabric fabric);
+const char* fabric_name(Fabric fabric);
+
 // Strobed bytes outside the ranges that a job may write
 struct StrayWrites {
   std::vector<AddressRange> allowed;

@@ -23,43 +23,10 @@ constexpr unsigned kLineBytes = 64;
 // enough for every listed job with writes throttled.
 constexpr uint64_t kLeadBytes = 16384;
 
-enum class Fabric { Fixed, WritePressure, Busy };
-
 Fabric fabric_of(const Harness& h) {
   const uint64_t value = h.plusarg("fabric", 0);
   if (value > 2) throw TestFailure(format("test setup: +fabric+%llu, expected 0 to 2", (unsigned long long)value));
   return Fabric(value);
-}
-
-const char* fabric_name(Fabric fabric) {
-  switch (fabric) {
-    case Fabric::Fixed:
-      return "fixed fabric";
-    case Fabric::WritePressure:
-      return "AW and W throttled, 200 to 400 cycles of latency";
-    default:
-      return "random fabric with backpressure";
-  }
-}
-
-RunOptions set_fabric(Harness& h, Fabric fabric) {
-  if (fabric == Fabric::Busy) return busy_fabric(h);
-  if (fabric == Fabric::Fixed) {
-    fixed_fabric(h);
-    return RunOptions{};
-  }
-
-  // Throttle AW and W and answer late
-  h.hbm.config = HbmConfig{};
-  h.hbm.config.backpressure = true;
-  h.hbm.config.gaps = true;
-  h.hbm.config.channels = kChannelAw | kChannelW | kChannelB;
-  h.hbm.config.ready_probability = 0.25;
-  h.hbm.config.min_latency = 200;
-  h.hbm.config.max_latency = 400;
-  RunOptions options;
-  options.slowdown = 8;
-  return options;
 }
 
 void check_contiguous_build(Harness& h) {
@@ -253,12 +220,6 @@ std::string check_metadata_writes(const Harness& h, const lhj::Job& j, const lhj
                     burst_text(h, b.burst).c_str(), hex(b.addr).c_str(), (unsigned long long)last_output_aw);
   }
   return "";
-}
-
-uint32_t read_word(const Harness& h, uint64_t addr) {
-  uint32_t value = 0;
-  for (unsigned b = 0; b < 4; ++b) value |= uint32_t(h.memory.read(addr + b)) << (8 * b);
-  return value;
 }
 
 // Print the output and metadata against the bounded scatter. The

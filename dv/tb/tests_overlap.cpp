@@ -88,20 +88,14 @@ void write_odd_then_even(Harness& h, const lhj::Job& j, uint32_t odd) {
   }
 }
 
-RunOptions set_fabric(Harness& h, bool busy) {
-  if (busy) return busy_fabric(h);
-  fixed_fabric(h);
-  return RunOptions{};
-}
-
-const char* fabric_name(bool busy) { return busy ? "random fabric with backpressure" : "fixed fabric"; }
+Fabric fabric_of(bool busy) { return busy ? Fabric::Busy : Fabric::Fixed; }
 
 // Once the first half has been written over the second, the scatter pass
 // reads odd keys where the count pass found even ones
 void test_overlap_in_place(Harness& h) {
   Watch watch(h);
   const bool busy = h.plusarg("busy", 0) != 0;
-  const RunOptions options = set_fabric(h, busy);
+  const RunOptions options = set_fabric(h, fabric_of(busy));
 
   // With +top+1 the output range ends exactly at 2^48, so the lines past it
   // address a line that does not exist
@@ -115,7 +109,7 @@ void test_overlap_in_place(Harness& h) {
   std::vector<std::string> findings;
   std::string finding;
   const std::string label =
-      format("in place%s, odd keys then even keys, %s", top ? " at the top of memory" : "", fabric_name(busy));
+      format("in place%s, odd keys then even keys, %s", top ? " at the top of memory" : "", fabric_name(fabric_of(busy)));
   if (keep_finding(findings, "", [&] { finding = run_overlapped(h, watch, j, label, options.slowdown); })) {
     if (!finding.empty()) findings.push_back(finding);
     keep_finding(findings, "clean job after the in-place job",
@@ -132,7 +126,7 @@ void test_overlap_random(Harness& h) {
   for (unsigned n = 0; n < jobs; ++n) {
     const Placement placement = placements[n % 3];
     const bool busy = n % 2 == 1;
-    const RunOptions options = set_fabric(h, busy);
+    const RunOptions options = set_fabric(h, fabric_of(busy));
 
     // Draw the format, with 1 bit and high bit counts first
     const unsigned code = unsigned(h.rng.below(4));
@@ -153,7 +147,7 @@ void test_overlap_random(Harness& h) {
     fill(h, j);
 
     const std::string label =
-        format("job %u of %u, %s, %s", n + 1, jobs, placement_name(placement), fabric_name(busy));
+        format("job %u of %u, %s, %s", n + 1, jobs, placement_name(placement), fabric_name(fabric_of(busy)));
     std::string finding;
     if (!keep_finding(findings, "", [&] { finding = run_overlapped(h, watch, j, label, options.slowdown); })) break;
     if (!finding.empty()) findings.push_back(finding);
@@ -191,7 +185,7 @@ void test_overlap_paged(Harness& h) {
   unsigned index = 0;
   for (const PagedOverlap& spec : cases) {
     ++index;
-    const RunOptions options = set_fabric(h, spec.busy);
+    const RunOptions options = set_fabric(h, fabric_of(spec.busy));
 
     // Place the input a few bytes past a page boundary
     lhj::Job j = make_job(h, spec.length, spec.code, spec.key64, spec.hash, spec.bits,
@@ -205,7 +199,7 @@ void test_overlap_paged(Harness& h) {
       fill(h, j);
 
     // Push pages over the input first, then enough pages elsewhere for any split of the tuples
-    JobCase c = kit.prepare(j, format("paged job %u, pages over the input, %s", index, fabric_name(spec.busy)));
+    JobCase c = kit.prepare(j, format("paged job %u, pages over the input, %s", index, fabric_name(fabric_of(spec.busy))));
     const uint64_t page_bytes = j.page_bytes();
     StrayWrites stray;
     stray.origin = j.in_addr & ~uint64_t(4095);

@@ -68,12 +68,6 @@ void write_keys(Harness& h, const lhj::Job& j, Choose choose) {
   h.memory.write_block(j.in_addr, table.data(), table.size());
 }
 
-uint32_t read_word(const Harness& h, uint64_t addr) {
-  uint32_t value = 0;
-  for (unsigned b = 0; b < 4; ++b) value |= uint32_t(h.memory.read(addr + b)) << (8 * b);
-  return value;
-}
-
 // Use case 2, skewed keys
 void test_uc2_zipf(Harness& h) {
   fixed_fabric(h);
