@@ -20,6 +20,9 @@ BUILD_VALUE_contiguous := 1'b0
 BUILD_NAME_paged := BUILD_PAGED
 BUILD_VALUE_paged := 1'b1
 
+# Layout builds: the partitioner's two and the engine
+PNR_BUILDS := $(BUILDS) bp
+
 include dv/dv.mk
 include syn/asap7.mk
 include dv/fill_tb/fill.mk
@@ -61,7 +64,7 @@ help:
 	@echo "make synth        synthesis of both builds and of the engine for ASAP7 at the slow corner"
 	@echo "make synth-bp     synthesis of the engine alone"
 	@echo "make mutants      one-line RTL faults against their tests"
-	@echo "make pnr          layout of both builds at the layout size, with equivalence and netlist tests"
+	@echo "make pnr          layout of both partitioner builds and of the engine, with equivalence and netlist tests"
 	@echo "make unit-equivalence  each unit synthesized alone and proved equal to its RTL"
 	@echo "make format       Verible formatting of rtl/ in place"
 	@echo "make check-tools  report any tool that is not installed"
@@ -186,34 +189,64 @@ synth-bp:
 	exit $$status
 
 # Layout
-# Both builds are laid out from the same RTL and constraints at the size that
-# pnr/README.rst gives with its reason. Each build is synthesized by its
-# synthesis rule with its units kept as modules, laid out by the stock flow,
-# and its netlist runs one top-level test and the reset check. The routed
-# netlist is then proved equal to the RTL unit by unit.
+# Both partitioner builds and the engine are laid out whole from the same
+# constraints and settings, at the size that pnr/README.rst gives with its
+# reason. Each layout build is synthesized by its synthesis rule with its units
+# kept as modules, laid out by the stock flow, and its netlist runs one
+# top-level test and the reset check. The routed netlist is then proved equal
+# to the RTL unit by unit.
 PNR_DIR := build/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_PARTITION_BITS_MAX := 12
 PNR_CORES ?= 4
 PNR_STEPS := synth layout figures gls reset unit-equivalence
-PNR_RESULTS = $(PNR_DIR)/$*/flow/results/asap7/$(TOP)/base
+PNR_RESULTS = $(PNR_DIR)/$*/flow/results/asap7/$(PNR_TOP_$*)/base
+
+# Top, file list, macros and synthesis parameters of each layout build
+PNR_TOP_contiguous = $(TOP)
+PNR_TOP_paged = $(TOP)
+PNR_TOP_bp = $(BP_TOP)
+PNR_FILELIST_contiguous = $(FILELIST)
+PNR_FILELIST_paged = $(FILELIST)
+PNR_FILELIST_bp = $(BP_FILELIST)
+PNR_MACROS_contiguous = $(SYNTH_MACROS)
+PNR_MACROS_paged = $(SYNTH_MACROS)
+PNR_MACROS_bp = $(BP_SYNTH_MACROS)
+PNR_SYNTH_PARAMETERS_contiguous = BUILD=lhj_pkg::$(BUILD_NAME_contiguous) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)
+PNR_SYNTH_PARAMETERS_paged = BUILD=lhj_pkg::$(BUILD_NAME_paged) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)
+PNR_SYNTH_PARAMETERS_bp =
+
+# Netlist test of each layout build
 PNR_TEST_contiguous := smoke
 PNR_TEST_paged := paged_regs
+PNR_TEST_bp := smoke
 PNR_TEST_LIST_contiguous := dv/tests/tests.txt
 PNR_TEST_LIST_paged := dv/tests/paged_tests.txt
+PNR_TEST_LIST_bp := dv/tests/bp_tests.txt
+PNR_GLS_SOURCES_contiguous = $(TB_SOURCES)
+PNR_GLS_SOURCES_paged = $(TB_SOURCES)
+PNR_GLS_SOURCES_bp = $(BP_TB_SOURCES)
+PNR_GLS_CFLAGS_contiguous = $(TB_CFLAGS)
+PNR_GLS_CFLAGS_paged = $(TB_CFLAGS)
+PNR_GLS_CFLAGS_bp = $(BP_TB_CFLAGS)
 
-.PHONY: $(addprefix pnr-,$(BUILDS)) $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(BUILDS)))
+# Packages read ahead of the netlist by the reset check
+PNR_RESET_PACKAGES_contiguous := rtl/pkg/lhj_pkg.sv
+PNR_RESET_PACKAGES_paged := rtl/pkg/lhj_pkg.sv
+PNR_RESET_PACKAGES_bp := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv
+
+.PHONY: $(addprefix pnr-,$(PNR_BUILDS)) $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_BUILDS)))
 
 pnr:
 	@status=0; \
-	for build in $(BUILDS); do $(MAKE) pnr-$$build || status=1; done; \
-	$(PYTHON) pnr/figures.py $(addprefix $(PNR_DIR)/,$(BUILDS)) || status=1; \
+	for build in $(PNR_BUILDS); do $(MAKE) pnr-$$build || status=1; done; \
+	$(PYTHON) pnr/figures.py $(addprefix $(PNR_DIR)/,$(PNR_BUILDS)) || status=1; \
 	exit $$status
 
 # Run the steps of one build in order, timing each
 # A step that fails does not stop the later ones, so that every check reports,
 # but the build fails.
-$(addprefix pnr-,$(BUILDS)): pnr-%:
+$(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@rm -f $(PNR_DIR)/$*/times.txt
 	@status=0; \
@@ -228,26 +261,26 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	exit $$status
 
 # Synthesize at the layout size
-$(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
 	@$(MAKE) synth-netlist-$* SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_KEEP_MODULES='$(call PNR_UNIT_EQ_BOXES,$*)' \
-	  SYNTH_PARAMETERS='BUILD=lhj_pkg::$(BUILD_NAME_$*) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)'
+	  SYNTH_PARAMETERS='$(PNR_SYNTH_PARAMETERS_$*)'
 	@cat $(PNR_DIR)/$*/synth/summary.txt
 
 # Place and route
 # PNR_LAYOUT_STEP stops the flow after an earlier step of its own, such as cts.
 PNR_LAYOUT_STEP ?= finish
 
-$(addprefix pnr-layout-,$(BUILDS)): pnr-layout-%:
+$(addprefix pnr-layout-,$(PNR_BUILDS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
 	$(PNR_FLOW) $(PNR_LAYOUT_STEP) > $(PNR_DIR)/$*/flow/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/$*/flow/flow.log >&2; exit 1; }
 
 # Read the layout reports
-$(addprefix pnr-figures-,$(BUILDS)): pnr-figures-%:
+$(addprefix pnr-figures-,$(PNR_BUILDS)): pnr-figures-%:
 	@$(PYTHON) pnr/figures.py $(PNR_DIR)/$*
 
-# Prove the routed netlist equal to the RTL
+# Prove the routed netlist of a partitioner build equal to the RTL as one
 $(addprefix pnr-equivalence-,$(BUILDS)): pnr-equivalence-%:
 	@rm -rf $(PNR_DIR)/$*/eq
 	@mkdir -p $(PNR_DIR)/$*/eq/in
@@ -260,26 +293,26 @@ $(addprefix pnr-equivalence-,$(BUILDS)): pnr-equivalence-%:
 	$(PNR_EQ_CMD)
 
 # Run one top-level test on the synthesized netlist
-$(addprefix pnr-gls-,$(BUILDS)): pnr-gls-%:
+$(addprefix pnr-gls-,$(PNR_BUILDS)): pnr-gls-%:
 	@rm -rf $(PNR_DIR)/$*/gls
 	@mkdir -p $(PNR_DIR)/$*/gls
 	@echo "pnr: building the testbench on the $* netlist"
 	$(PNR_GLS_VERILATE) -Mdir $(PNR_DIR)/$*/gls/obj -o lhj_tb $(PNR_CELL_MODELS) $(SYNTH_MODELS) \
-	  $(PNR_DIR)/$*/synth/$(TOP).v $(TB_SOURCES) > $(PNR_DIR)/$*/gls/build.log 2>&1 \
+	  $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v $(PNR_GLS_SOURCES_$*) > $(PNR_DIR)/$*/gls/build.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/$*/gls/build.log >&2; exit 1; }
 	$(PYTHON) $(TEST_RUNNER) --binary $(PNR_DIR)/$*/gls/obj/lhj_tb --list $(PNR_TEST_LIST_$*) \
 	  --filter '^$(PNR_TEST_$*)$$' --timeout 3600 --log-dir $(PNR_DIR)/$*/gls/logs --jobs $(JOBS) 2>&1 \
 	  | tee $(PNR_DIR)/$*/gls/tests.log
 
 # Start the netlist from unknown values and check the control outputs through reset
-$(addprefix pnr-reset-,$(BUILDS)): pnr-reset-%:
+$(addprefix pnr-reset-,$(PNR_BUILDS)): pnr-reset-%:
 	@mkdir -p $(PNR_DIR)/$*/reset
 	@echo "pnr: reset check of the $* netlist"
-	$(PNR_RESET_SIM) rtl/pkg/lhj_pkg.sv $(PNR_CELL_MODELS) $(SYNTH_MODELS) $(PNR_DIR)/$*/synth/$(TOP).v \
-	  pnr/lhj_reset_tb.sv 2>&1 | tee $(PNR_DIR)/$*/reset/reset.log
+	$(PNR_RESET_SIM) $(PNR_RESET_PACKAGES_$*) $(PNR_CELL_MODELS) $(SYNTH_MODELS) \
+	  $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v pnr/lhj_reset_tb.sv 2>&1 | tee $(PNR_DIR)/$*/reset/reset.log
 	@echo "pnr: the same check with the reset left unknown must fail"
-	@if $(PNR_RESET_SIM) rtl/pkg/lhj_pkg.sv $(PNR_CELL_MODELS) $(SYNTH_MODELS) $(PNR_DIR)/$*/synth/$(TOP).v \
-	  pnr/lhj_reset_tb.sv +skip_reset > $(PNR_DIR)/$*/reset/withheld.log 2>&1; then \
+	@if $(PNR_RESET_SIM) $(PNR_RESET_PACKAGES_$*) $(PNR_CELL_MODELS) $(SYNTH_MODELS) \
+	  $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v pnr/lhj_reset_tb.sv +skip_reset > $(PNR_DIR)/$*/reset/withheld.log 2>&1; then \
 	  echo "pnr: the reset check passed with the reset unknown, so it cannot fail" >&2; exit 1; fi
 	@grep -c 'is unknown' $(PNR_DIR)/$*/reset/withheld.log | sed 's/^/pnr: unknown outputs seen with the reset unknown: /'
 
