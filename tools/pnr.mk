@@ -11,7 +11,8 @@ TOOL_COMMANDS += laypnr eqcheck
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(TOP).v PNR_BUILD=$* PNR_SOURCE_DIR=$(CURDIR) \
+  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v PNR_BUILD=$* PNR_TOP=$(PNR_TOP_$*) \
+  PNR_SOURCE_DIR=$(CURDIR) \
   POST_SYNTH_TCL=$(CURDIR)/tools/keep_modules.tcl POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl \
   POST_FINAL_REPORT_TCL=$(CURDIR)/pnr/final_report.tcl
 
@@ -31,17 +32,19 @@ PNR_REF_CMD = gatesyn --no-guess ref --top $(TOP) $(addprefix --blackbox ,$(SYNT
 # also end without an answer.
 PNR_EQ_BUDGET_S := 3600
 PNR_COMMA := ,
-PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))
+PNR_EQ_LIBS = $(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS) \
+  $(foreach macro,$(or $(1),$(SYNTH_MACROS)),$(ASAP7_LIB_DIR)/$(macro).lib)))
 
-# Write a job from the files read beside each design, the top and the budget
-# Every equivalence job of the project is written by this one command.
+# Write a job from the files read beside each design, the top, the budget and
+# the macros, which are the partitioner's unless given. Every equivalence job
+# of the project is written by this one command.
 EQ_JOB = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v'$(1)]" \
   "  - ['in/netlist.v'$(1)]" \
   "verilog_design1_top: '$(2)'" \
   "verilog_design2_top: '$(2)'" \
-  "liberty_files: [$(PNR_EQ_LIBS)]" \
+  "liberty_files: [$(call PNR_EQ_LIBS,$(4))]" \
   "mode: replace" \
   "golden_x: free" \
   "coarse_cells: true" \
@@ -56,9 +59,9 @@ PNR_EQ_CMD = cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml 2>&1 | tee eq.log
 # Gate-level simulation
 # The platform's cell models and the macro models stand in for the libraries.
 PNR_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
-PNR_GLS_VERILATE = poppy verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
+PNR_GLS_VERILATE = poppy verilate --cc --exe --build -j $(JOBS) --top-module $(PNR_TOP_$*) \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O1 \
-  -CFLAGS "$(TB_CFLAGS)"
+  -CFLAGS "$(PNR_GLS_CFLAGS_$*)"
 
 # Four-state simulation of the netlist from unknown values
 PNR_RESET_SIM = poppy sim -nospecify --timescale 1ns/1ps --top lhj_reset_tb

@@ -169,48 +169,50 @@ $(UNIT_EQ_PROOF_TARGETS): unit-proof-%:
 PNR_UNIT_EQ_NETLIST ?= routed
 PNR_UNIT_EQ_FOLDER_routed := unit_eq
 PNR_UNIT_EQ_FOLDER_synth := unit_eq_synth
-PNR_UNIT_EQ_SOURCE_routed = $(PNR_DIR)/$(1)/flow/results/asap7/$(TOP)/base/6_final.v
-PNR_UNIT_EQ_SOURCE_synth = $(PNR_DIR)/$(1)/synth/$(TOP).v
+PNR_UNIT_EQ_SOURCE_routed = $(PNR_DIR)/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base/6_final.v
+PNR_UNIT_EQ_SOURCE_synth = $(PNR_DIR)/$(1)/synth/$(PNR_TOP_$(1)).v
 PNR_UNIT_EQ_DIR = $(PNR_DIR)/$(1)/$(PNR_UNIT_EQ_FOLDER_$(PNR_UNIT_EQ_NETLIST))
 PNR_UNIT_EQ_CUT := $(PYTHON) pnr/netlist_units.py
-PNR_UNIT_EQ_PROOFS := top fill hist hash flush ctrl rd meta
 
-# Instance, module and parameters of each proof
-PNR_UNIT_EQ_INSTANCE_ctrl := u_ctrl
-PNR_UNIT_EQ_INSTANCE_rd := u_rd
-PNR_UNIT_EQ_INSTANCE_hash := u_hash
-PNR_UNIT_EQ_INSTANCE_hist := u_hist
-PNR_UNIT_EQ_INSTANCE_fill := u_fill
-PNR_UNIT_EQ_INSTANCE_flush := u_flush
-PNR_UNIT_EQ_INSTANCE_meta = $(if $(filter paged,$(1)),gen_paged_meta.u_meta,gen_contiguous_meta.u_meta)
-PNR_UNIT_EQ_MODULE_top = $(TOP)
-PNR_UNIT_EQ_MODULE_ctrl = lhj_ctrl
-PNR_UNIT_EQ_MODULE_rd = lhj_rd
-PNR_UNIT_EQ_MODULE_hash = lhj_hash
-PNR_UNIT_EQ_MODULE_hist = lhj_hist
-PNR_UNIT_EQ_MODULE_fill = lhj_fill
-PNR_UNIT_EQ_MODULE_flush = lhj_flush
-PNR_UNIT_EQ_MODULE_meta = $(if $(filter paged,$(1)),lhj_meta_page,lhj_meta)
+# Units of each layout build, as proof:instance:module, largest first
+# Each proof's name is also its field in the budget and parameter names below.
+PNR_UNIT_EQ_TABLE_PARTITIONER = fill:u_fill:lhj_fill hist:u_hist:lhj_hist hash:u_hash:lhj_hash \
+  flush:u_flush:lhj_flush ctrl:u_ctrl:lhj_ctrl rd:u_rd:lhj_rd
+PNR_UNIT_EQ_TABLE_contiguous = $(PNR_UNIT_EQ_TABLE_PARTITIONER) meta:gen_contiguous_meta.u_meta:lhj_meta
+PNR_UNIT_EQ_TABLE_paged = $(PNR_UNIT_EQ_TABLE_PARTITIONER) meta:gen_paged_meta.u_meta:lhj_meta_page
+PNR_UNIT_EQ_TABLE_bp = probe:u_probe:lhj_bp_probe table:u_table:lhj_bp_table build:u_build:lhj_bp_build \
+  emit:u_emit:lhj_bp_emit wr:u_wr:lhj_bp_wr rd:u_rd:lhj_bp_rd hash:u_hash:lhj_hash ctrl:u_ctrl:lhj_bp_ctrl
+
+# Fields of one proof of one build
+PNR_UNIT_EQ_FIELD = $(word $(3),$(subst :, ,$(filter $(2):%,$(PNR_UNIT_EQ_TABLE_$(1)))))
+PNR_UNIT_EQ_UNITS = $(foreach entry,$(PNR_UNIT_EQ_TABLE_$(1)),$(word 1,$(subst :, ,$(entry))))
+PNR_UNIT_EQ_PROOFS = top $(call PNR_UNIT_EQ_UNITS,$(1))
+PNR_UNIT_EQ_INSTANCE = $(call PNR_UNIT_EQ_FIELD,$(1),$(2),2)
+PNR_UNIT_EQ_MODULE = $(if $(filter top,$(2)),$(PNR_TOP_$(1)),$(call PNR_UNIT_EQ_FIELD,$(1),$(2),3))
+PNR_UNIT_EQ_BOXES = $(foreach entry,$(PNR_UNIT_EQ_TABLE_$(1)),$(word 3,$(subst :, ,$(entry))))
+
+# Parameters of each proof, where lhj_top gives its unit any
 PNR_UNIT_EQ_BUILD_PARAMETERS = BUILD=lhj_pkg::$(BUILD_NAME_$(1)) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)
-PNR_UNIT_EQ_PARAMETERS_top = $(PNR_UNIT_EQ_BUILD_PARAMETERS)
-PNR_UNIT_EQ_PARAMETERS_ctrl = $(PNR_UNIT_EQ_BUILD_PARAMETERS)
-PNR_UNIT_EQ_PARAMETERS_hist = $(PNR_UNIT_EQ_BUILD_PARAMETERS)
-PNR_UNIT_EQ_PARAMETERS_fill = PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)
-PNR_UNIT_EQ_UNITS = $(filter-out top,$(PNR_UNIT_EQ_PROOFS))
-PNR_UNIT_EQ_BOXES = $(foreach unit,$(PNR_UNIT_EQ_UNITS),$(call PNR_UNIT_EQ_MODULE_$(unit),$(1)))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_top = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_ctrl = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_hist = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_fill = PARTITION_BITS_MAX=$$(PNR_PARTITION_BITS_MAX)))
 
 # Wall budget of each proof
-PNR_UNIT_EQ_BUDGET_S_fill = $(UNIT_EQ_LONG_BUDGET_S)
-PNR_UNIT_EQ_BUDGET_S_hist = $(UNIT_EQ_LONG_BUDGET_S)
-PNR_UNIT_EQ_BUDGET = $(or $(PNR_UNIT_EQ_BUDGET_S_$(1)),$(UNIT_EQ_BUDGET_S))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_BUDGET_S_$(build)_fill = $$(UNIT_EQ_LONG_BUDGET_S)))
+$(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_BUDGET_S_$(build)_hist = $$(UNIT_EQ_LONG_BUDGET_S)))
+PNR_UNIT_EQ_BUDGET_S_bp_probe = $(UNIT_EQ_LONG_BUDGET_S)
+PNR_UNIT_EQ_BUDGET_S_bp_table = $(UNIT_EQ_LONG_BUDGET_S)
+PNR_UNIT_EQ_BUDGET_S_bp_build = $(UNIT_EQ_LONG_BUDGET_S)
+PNR_UNIT_EQ_BUDGET = $(or $(PNR_UNIT_EQ_BUDGET_S_$(1)_$(2)),$(UNIT_EQ_BUDGET_S))
 
 # Reference of one proof, from the RTL of the checkout
 # Build, proof and folder are the three arguments. The units are black boxes
 # of the top's reference, and the macros of every reference.
-PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE_$(2),$(1)) \
-  $(addprefix --blackbox ,$(SYNTH_MACROS) $(if $(filter top,$(2)),$(call PNR_UNIT_EQ_BOXES,$(1)))) \
+PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE,$(1),$(2)) \
+  $(addprefix --blackbox ,$(PNR_MACROS_$(1)) $(if $(filter top,$(2)),$(call PNR_UNIT_EQ_BOXES,$(1)))) \
   --findings $(3)/eq/in/findings.txt -o $(3)/eq/in/ref.v $(addprefix -D ,$(SYNTH_DEFINES)) \
-  $(addprefix -G ,$(call PNR_UNIT_EQ_PARAMETERS_$(2),$(1))) -f $(FILELIST) $(SYNTH_MODELS)
+  $(addprefix -G ,$(PNR_UNIT_EQ_PARAMETERS_$(1)_$(2))) -f $(PNR_FILELIST_$(1)) $(SYNTH_MODELS)
 
 # Netlist of one proof, cut out of the build's netlist
 # The layout gives the loads of a constant their own tie cells, and leaves a
@@ -218,10 +220,10 @@ PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE_$(2
 # never reads. The cutter leaves such inputs out of the top's netlist and
 # lists them, after it has checked that the unit reads none of them, and they
 # are then taken off the top's reference and boxes too.
-PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ_NETLIST),$(1)) --top $(TOP) \
-  $(if $(filter top,$(2)),--dropped $(3)/dropped.txt --boxes $(foreach unit,$(PNR_UNIT_EQ_UNITS),\
-    $(call PNR_UNIT_EQ_INSTANCE_$(unit),$(1))=$(call PNR_UNIT_EQ_MODULE_$(unit),$(1))),\
-    --unit $(call PNR_UNIT_EQ_INSTANCE_$(2),$(1)) --name $(call PNR_UNIT_EQ_MODULE_$(2),$(1))) \
+PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ_NETLIST),$(1)) --top $(PNR_TOP_$(1)) \
+  $(if $(filter top,$(2)),--dropped $(3)/dropped.txt --boxes $(foreach unit,$(call PNR_UNIT_EQ_UNITS,$(1)),\
+    $(call PNR_UNIT_EQ_INSTANCE,$(1),$(unit))=$(call PNR_UNIT_EQ_MODULE,$(1),$(unit))),\
+    --unit $(call PNR_UNIT_EQ_INSTANCE,$(1),$(2)) --name $(call PNR_UNIT_EQ_MODULE,$(1),$(2))) \
   -o $(3)/eq/in/netlist.v
 
 # Equivalence job of one proof
@@ -229,19 +231,19 @@ PNR_UNIT_EQ_CUT_CMD = $(PNR_UNIT_EQ_CUT) $(call PNR_UNIT_EQ_SOURCE_$(PNR_UNIT_EQ
 # boxes from the reference's boxes file. The checker takes clock and reset
 # pins only of library boxes, so the pins of a unit box are compared as data.
 PNR_UNIT_EQ_BOX_FILE = $(if $(filter top,$(2)),$(PNR_COMMA) 'in/ref.v.boxes')
-PNR_UNIT_EQ_JOB = $(call EQ_JOB,$(PNR_UNIT_EQ_BOX_FILE),$(call PNR_UNIT_EQ_MODULE_$(2),$(1)),$(call PNR_UNIT_EQ_BUDGET,$(2)))
+PNR_UNIT_EQ_JOB = $(call EQ_JOB,$(PNR_UNIT_EQ_BOX_FILE),$(call PNR_UNIT_EQ_MODULE,$(1),$(2)),$(call PNR_UNIT_EQ_BUDGET,$(1),$(2)),$(PNR_MACROS_$(1)))
 
-PNR_UNIT_EQ_GUARD_S = $$(( $(call PNR_UNIT_EQ_BUDGET,$(2)) + 600 ))
+PNR_UNIT_EQ_GUARD_S = $$(( $(call PNR_UNIT_EQ_BUDGET,$(1),$(2)) + 600 ))
 
 # Prove every unit and the top of one build, a few at a time, then print the
 # table
-PNR_UNIT_EQ_TARGETS := $(addprefix pnr-unit-equivalence-,$(BUILDS))
-PNR_UNIT_EQ_TABLE_TARGETS := $(addprefix pnr-unit-equivalence-table-,$(BUILDS))
+PNR_UNIT_EQ_TARGETS := $(addprefix pnr-unit-equivalence-,$(PNR_BUILDS))
+PNR_UNIT_EQ_TABLE_TARGETS := $(addprefix pnr-unit-equivalence-table-,$(PNR_BUILDS))
 .PHONY: $(PNR_UNIT_EQ_TARGETS) $(PNR_UNIT_EQ_TABLE_TARGETS)
 
 $(PNR_UNIT_EQ_TARGETS): pnr-unit-equivalence-%:
 	@status=0; \
-	$(MAKE) -k -j $(UNIT_EQ_PARALLEL) $(addprefix pnr-unit-proof-$*-,$(PNR_UNIT_EQ_PROOFS)) || status=1; \
+	$(MAKE) -k -j $(UNIT_EQ_PARALLEL) $(addprefix pnr-unit-proof-$*-,$(call PNR_UNIT_EQ_PROOFS,$*)) || status=1; \
 	$(MAKE) pnr-unit-equivalence-table-$* || status=1; \
 	exit $$status
 
@@ -249,7 +251,7 @@ $(PNR_UNIT_EQ_TABLE_TARGETS): pnr-unit-equivalence-table-%:
 	@echo "pnr: $* build, $(PNR_UNIT_EQ_NETLIST) netlist, results in $(call PNR_UNIT_EQ_DIR,$*)"
 	@printf '%-8s %-14s %9s %5s %7s  %s\n' proof module cells exit seconds result
 	@status=0; \
-	for name in $(PNR_UNIT_EQ_PROOFS); do \
+	for name in $(call PNR_UNIT_EQ_PROOFS,$*); do \
 	  result=$(call PNR_UNIT_EQ_DIR,$*)/$$name/result.txt; \
 	  if [ -s $$result ]; then cat $$result; else printf '%-8s %s\n' $$name "no result"; status=1; fi; \
 	  grep -q ' proved$$' $$result 2>/dev/null || status=1; \
@@ -260,7 +262,7 @@ $(PNR_UNIT_EQ_TABLE_TARGETS): pnr-unit-equivalence-table-%:
 # The stem names the build and the proof. The result line gives the cells of
 # the cut netlist, the checker's exit code, its wall time and the verdict.
 # Only exit code 0 is proved.
-PNR_UNIT_EQ_PROOF_TARGETS := $(foreach build,$(BUILDS),$(addprefix pnr-unit-proof-$(build)-,$(PNR_UNIT_EQ_PROOFS)))
+PNR_UNIT_EQ_PROOF_TARGETS := $(foreach build,$(PNR_BUILDS),$(addprefix pnr-unit-proof-$(build)-,$(call PNR_UNIT_EQ_PROOFS,$(build))))
 .PHONY: $(PNR_UNIT_EQ_PROOF_TARGETS)
 PNR_UNIT_EQ_STEM_BUILD = $(word 1,$(subst -, ,$*))
 PNR_UNIT_EQ_STEM_PROOF = $(word 2,$(subst -, ,$*))
@@ -271,15 +273,15 @@ $(PNR_UNIT_EQ_PROOF_TARGETS): pnr-unit-proof-%:
 
 PNR_UNIT_EQ_PROOF = \
 	rm -rf $(3) && mkdir -p $(3)/eq/in; \
-	echo "pnr: $(1) build, $(2) proof, writing the reference of $(call PNR_UNIT_EQ_MODULE_$(2),$(1))"; \
+	echo "pnr: $(1) build, $(2) proof, writing the reference of $(call PNR_UNIT_EQ_MODULE,$(1),$(2))"; \
 	$(call PNR_UNIT_EQ_CUT_CMD,$(1),$(2),$(3)) > $(3)/cut.log 2>&1 || { cat $(3)/cut.log >&2; exit 1; }; \
 	cat $(3)/cut.log; \
 	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log >&2; exit 1; }; \
-	$(if $(filter top,$(2)),$(PNR_UNIT_EQ_CUT) --top $(TOP) --dropped $(3)/dropped.txt --reference $(3)/eq/in/ref.v \
+	$(if $(filter top,$(2)),$(PNR_UNIT_EQ_CUT) --top $(PNR_TOP_$(1)) --dropped $(3)/dropped.txt --reference $(3)/eq/in/ref.v \
 	  | tee -a $(3)/cut.log;) \
 	cp -r $(PNR_DIR)/$(1)/synth/stages $(3)/eq/in/stages; \
 	$(call PNR_UNIT_EQ_JOB,$(1),$(2)) > $(3)/eq/job.yaml; \
-	echo "pnr: $(1) build, $(2) proof, budget $(call PNR_UNIT_EQ_BUDGET,$(2)) s"; \
+	echo "pnr: $(1) build, $(2) proof, budget $(call PNR_UNIT_EQ_BUDGET,$(1),$(2)) s"; \
 	cells=$$(awk '/ cells$$/ { print $$(NF - 1) }' $(3)/cut.log); \
 	start=$$(date +%s); \
 	code=0; ( cd $(3)/eq && timeout $(call PNR_UNIT_EQ_GUARD_S,$(1),$(2)) eqcheck --config job.yaml > eq.log 2>&1 ) \
@@ -288,7 +290,7 @@ PNR_UNIT_EQ_PROOF = \
 	case $$code in 0) verdict=proved ;; 1) verdict="not proved, not equivalent" ;; \
 	  2) verdict="not proved, no answer" ;; 124) verdict="not proved, stopped by the guard" ;; \
 	  *) verdict="not proved, checker error" ;; esac; \
-	printf '%-8s %-14s %9s %5s %7s  %s\n' $(2) $(call PNR_UNIT_EQ_MODULE_$(2),$(1)) "$${cells:--}" $$code \
+	printf '%-8s %-14s %9s %5s %7s  %s\n' $(2) $(call PNR_UNIT_EQ_MODULE,$(1),$(2)) "$${cells:--}" $$code \
 	  $$seconds "$$verdict" | tee $(3)/result.txt; \
 	tail -5 $(3)/eq/eq.log; \
 	exit $$code
