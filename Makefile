@@ -235,6 +235,11 @@ PNR_RESET_PACKAGES_contiguous := rtl/pkg/lhj_pkg.sv
 PNR_RESET_PACKAGES_paged := rtl/pkg/lhj_pkg.sv
 PNR_RESET_PACKAGES_bp := rtl/pkg/lhj_pkg.sv rtl/pkg/lhj_bp_pkg.sv
 
+# Defines of the reset check, which choose its top and write ID width
+PNR_RESET_DEFINES_contiguous :=
+PNR_RESET_DEFINES_paged :=
+PNR_RESET_DEFINES_bp := LHJ_RESET_ENGINE
+
 .PHONY: $(addprefix pnr-,$(PNR_BUILDS)) $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_BUILDS)))
 
 pnr:

@@ -2,6 +2,13 @@
 
 `timescale 1ns / 1ps
 
+// Select the top of the layout build
+`ifdef LHJ_RESET_ENGINE
+`define LHJ_RESET_DUT lhj_bp_top
+`else
+`define LHJ_RESET_DUT lhj_top
+`endif
+
 module lhj_reset_tb;
   import lhj_pkg::*;
 
@@ -9,6 +16,11 @@ module lhj_reset_tb;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned IDLE_CYCLES = 32;
   localparam int unsigned CONTROLS = 11;
+`ifdef LHJ_RESET_ENGINE
+  localparam int unsigned WRITE_ID_W = lhj_bp_pkg::BP_WR_ID_W;
+`else
+  localparam int unsigned WRITE_ID_W = WR_ID_W;
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -43,7 +55,7 @@ module lhj_reset_tb;
   logic [AXI_LEN_W-1:0] axi_arlen;
   logic [2:0] axi_arsize;
   logic [1:0] axi_arburst;
-  logic [WR_ID_W-1:0] axi_awid;
+  logic [WRITE_ID_W-1:0] axi_awid;
   logic [ADDR_W-1:0] axi_awaddr;
   logic [AXI_LEN_W-1:0] axi_awlen;
   logic [2:0] axi_awsize;
@@ -54,7 +66,7 @@ module lhj_reset_tb;
 
   always #(HALF_PERIOD) clk = !clk;
 
-  lhj_top u_dut (
+  `LHJ_RESET_DUT u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .s_axil_awaddr_i (axil_addr),
@@ -188,3 +200,5 @@ module lhj_reset_tb;
   end
 
 endmodule
+
+`undef LHJ_RESET_DUT
