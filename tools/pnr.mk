@@ -64,4 +64,5 @@ PNR_GLS_VERILATE = poppy verilate --cc --exe --build -j $(JOBS) --top-module $(P
   -CFLAGS "$(PNR_GLS_CFLAGS_$*)"
 
 # Four-state simulation of the netlist from unknown values
-PNR_RESET_SIM = poppy sim -nospecify --timescale 1ns/1ps --top lhj_reset_tb
+PNR_RESET_SIM = poppy sim -nospecify --timescale 1ns/1ps --top lhj_reset_tb \
+  $(addprefix +define+,$(PNR_RESET_DEFINES_$*))
