@@ -32,11 +32,11 @@ REFACTOR_REF_CMD = gatesyn --no-guess ref --top $(REFACTOR_TOP) \
 # one, because a pure refactoring keeps every register
 REFACTOR_JOB = printf '%s\n' \
   "input_paths:" \
-  "  - ['in/ref.v'$(if $(REFACTOR_BOXES),$(UNIT_EQ_COMMA) 'in/ref.v.boxes')]" \
-  "  - ['in/netlist.v'$(if $(REFACTOR_BOXES),$(UNIT_EQ_COMMA) 'in/ref.v.boxes')]" \
+  "  - ['in/ref.v'$(if $(REFACTOR_BOXES),$(PNR_COMMA) 'in/ref.v.boxes')]" \
+  "  - ['in/netlist.v'$(if $(REFACTOR_BOXES),$(PNR_COMMA) 'in/ref.v.boxes')]" \
   "verilog_design1_top: '$(REFACTOR_TOP)'" \
   "verilog_design2_top: '$(REFACTOR_TOP)'" \
-  "liberty_files: [$(subst ' ','$(UNIT_EQ_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS)))]" \
+  "liberty_files: [$(subst ' ','$(PNR_COMMA) ',$(patsubst %,'%',$(SYNTH_CELL_LIBS)))]" \
   "mode: replace" \
   "golden_x: free" \
   "coarse_cells: true" \
@@ -63,8 +63,8 @@ refactor-synth:
 	@mkdir -p $(REFACTOR_DIR)
 	@if [ $(words $(REFACTOR_BOX_FILES)) -ne $(words $(REFACTOR_BOXES)) ]; then \
 	  echo "refactor-equivalence: a box has no file of its own name in rtl/" >&2; exit 1; fi
-	@git diff --quiet $(REFACTOR_REV) -- $(REFACTOR_BOX_FILES) || { \
-	  echo "refactor-equivalence: a box differs from revision $(REFACTOR_REV)" >&2; exit 1; }
+	@$(if $(REFACTOR_BOX_FILES),git diff --quiet $(REFACTOR_REV) -- $(REFACTOR_BOX_FILES) || { \
+	  echo "refactor-equivalence: a box differs from revision $(REFACTOR_REV)" >&2; exit 1; },true)
 	@echo "refactor-equivalence: synthesizing $(REFACTOR_TOP) alone"
 	@$(MAKE) synth-netlist-contiguous TOP=$(REFACTOR_TOP) FILELIST=$(REFACTOR_FILELIST) \
 	  SYNTH_DIR=$(REFACTOR_DIR)/synth SYNTH_SDC=$(UNIT_EQ_SDC) SYNTH_PARAMETERS= \
