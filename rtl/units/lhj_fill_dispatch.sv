@@ -38,7 +38,11 @@ module lhj_fill_dispatch
   logic accept;
   logic ready_q;
   lane_banks_t in_bank;
+  bank_lanes_t beat_lanes;
   bank_lanes_t accept_lanes;
+  logic [BANKS-1:0][SUM_W-1:0] spare;
+  logic [BANKS-1:0] room_idle;
+  logic [BANKS-1:0] room_beat;
 
   // Input stage
   logic s1_valid_q;
@@ -91,7 +95,24 @@ module lhj_fill_dispatch
     end
   end
 
-  assign accept_lanes = accept ? lanes_per_bank(part_i.lane_valid, in_bank) : '0;
+  assign beat_lanes   = lanes_per_bank(part_i.lane_valid, in_bank);
+  assign accept_lanes = accept ? beat_lanes : '0;
+
+  // Find the lanes that each bank queue can still take
+  // The beat arrives late from the hash unit, so the entries in flight are summed from
+  // registers alone and the beat's lane count meets only the final compare.
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      automatic
+      logic [SUM_W-1:0]
+      reserved = SUM_W'(queue_count_i[bank]) + SUM_W'($countones(
+          s3_valid_q[bank]
+      )) + SUM_W'(s2_entries_q[bank]) + SUM_W'(s1_lanes_q[bank]);
+      room_idle[bank] = (reserved + SUM_W'(LANES) <= SUM_W'(QUEUE_DEPTH));
+      spare[bank] = SUM_W'(QUEUE_DEPTH) - SUM_W'(LANES) - reserved;
+      room_beat[bank] = room_idle[bank] && (SUM_W'(beat_lanes[bank]) <= spare[bank]);
+    end
+  end
 
   // Reserve room for every entry in flight and one more beat
   // Ready is registered, so it must cover the three stages and the beat accepted now.
@@ -101,16 +122,7 @@ module lhj_fill_dispatch
     end else if (flush_i) begin
       ready_q <= 1'b1;
     end else begin
-      automatic logic room = 1'b1;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        automatic
-        logic [SUM_W-1:0]
-        reserved = SUM_W'(queue_count_i[bank]) + SUM_W'($countones(
-            s3_valid_q[bank]
-        )) + SUM_W'(s2_entries_q[bank]) + SUM_W'(s1_lanes_q[bank]) + SUM_W'(accept_lanes[bank]);
-        if (reserved + SUM_W'(LANES) > SUM_W'(QUEUE_DEPTH)) room = 1'b0;
-      end
-      ready_q <= room;
+      ready_q <= accept ? &room_beat : &room_idle;
     end
   end
 
