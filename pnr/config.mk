@@ -1,13 +1,27 @@
 # Lomma-HJP layout settings
 
 # The make rule sets PNR_NETLIST to the synthesized netlist of one build,
-# PNR_BUILD to its name and PNR_SOURCE_DIR to the top of the repository.
+# PNR_BUILD to its name, PNR_TOP to its top module and PNR_SOURCE_DIR to the
+# top of the repository.
 export PLATFORM = asap7
-export DESIGN_NAME = lhj_top
-export DESIGN_NICKNAME = lhj_top
+
+# Design of each build
+PNR_BUILDS = contiguous paged bp
+PNR_TOP_contiguous = lhj_top
+PNR_TOP_paged = lhj_top
+PNR_TOP_bp = lhj_bp_top
+ifeq ($(filter $(PNR_BUILD),$(PNR_BUILDS)),)
+  $(error PNR_BUILD must be one of $(PNR_BUILDS))
+endif
+PNR_TOP ?= $(PNR_TOP_$(PNR_BUILD))
+ifneq ($(PNR_TOP),$(PNR_TOP_$(PNR_BUILD)))
+  $(error the $(PNR_BUILD) build lays out $(PNR_TOP_$(PNR_BUILD)), not $(PNR_TOP))
+endif
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_SOURCE_DIR)/syn/lhj_top.sdc
+export SDC_FILE = $(PNR_SOURCE_DIR)/syn/$(PNR_TOP).sdc
 
 # Units
 # The netlist keeps each unit of lhj_top as a module, and the layout keeps
@@ -15,8 +29,13 @@ export SDC_FILE = $(PNR_SOURCE_DIR)/syn/lhj_top.sdc
 export OPENROAD_HIERARCHICAL = 1
 
 # SRAM macros
-PNR_MACROS = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+# The lists are those that synthesis reads for each top (SYNTH_MACROS and
+# BP_SYNTH_MACROS of syn/asap7.mk).
+PNR_MACROS_contiguous = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+PNR_MACROS_paged = $(PNR_MACROS_contiguous)
+PNR_MACROS_bp = $(PNR_MACROS_contiguous) fakeram7_2048x39 fakeram7_256x256 fakeram_256x128
+PNR_MACROS = $(PNR_MACROS_$(PNR_BUILD))
+export ADDITIONAL_LEFS = $(foreach macro,$(filter-out fakeregfile_128x64,$(PNR_MACROS)),$(PLATFORM_DIR)/lef/$(macro).lef) \
   $(PNR_REGFILE_LEF)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
@@ -51,6 +70,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # utilization. The make rule sets PNR_BUILD.
 PNR_UTILIZATION_contiguous = 34
 PNR_UTILIZATION_paged = 30
+PNR_UTILIZATION_bp = 34
 export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_BUILD))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
