@@ -7,21 +7,39 @@
 # routing channels between the columns are sized from the pins that face
 # them.
 
-# Groups in placement order, from the left edge of the core
+# Groups of each block in placement order, from the left edge of the core
 # Each macro goes to the first group whose pattern matches its instance name.
-# The register files come first and the page chains, which are one-port
-# macros like the fill columns, lie next to those, so that each column holds
-# macros of one width.
-set macro_groups {
-  {read_reorder u_rd.*}
-  {page_lines u_hist.gen_paged.u_page.u_lines.*}
-  {page_ring u_hist.gen_paged.u_ring.*}
-  {hist_bank u_hist.gen_contiguous.*}
-  {fill_state u_fill.*.u_state.*}
-  {page_chains u_hist.gen_paged.u_page.u_chains.*}
-  {fill_column u_fill.*}
-  {ring u_ctrl.*}
+# In both blocks the register files come first and the widest macros last, so
+# that each column holds macros of one width. In the partitioner the page
+# chains, which are one-port macros like the fill columns, lie next to those.
+# In the engine the bucket links, heads and node store of the table follow in
+# order of width, and the descriptor ring shares the last node store column.
+set block_groups {
+  lhj_top {
+    {read_reorder u_rd.*}
+    {page_lines u_hist.gen_paged.u_page.u_lines.*}
+    {page_ring u_hist.gen_paged.u_ring.*}
+    {hist_bank u_hist.gen_contiguous.*}
+    {fill_state u_fill.*.u_state.*}
+    {page_chains u_hist.gen_paged.u_page.u_chains.*}
+    {fill_column u_fill.*}
+    {ring u_ctrl.*}
+  }
+  lhj_bp_top {
+    {read_reorder u_rd.*}
+    {completions u_ctrl.u_cpl.*}
+    {write_stage u_wr.*}
+    {bucket_links u_table.*.u_link.*}
+    {bucket_heads u_table.*.u_head.*}
+    {node_store u_table.*.u_node.*}
+    {ring u_ctrl.*}
+  }
 }
+if {![dict exists $block_groups $::env(DESIGN_NAME)]} {
+  utl::error FLW 706 "no macro groups for the block $::env(DESIGN_NAME)"
+}
+set macro_groups [dict get $block_groups $::env(DESIGN_NAME)]
+puts "macro placement: groups of $::env(DESIGN_NAME)"
 
 # Tallest block and least corridor between blocks, in microns
 set block_height_max 190.0
@@ -138,6 +156,8 @@ foreach entry $macro_groups {
 
 # Stack the blocks into columns
 # A column takes blocks of one master width until the core height is used.
+# A block always starts a column when the column is empty, so one that cannot
+# fit with its corridors would run past the core and must stop the script.
 set core [$block getCoreArea]
 set core_x0 [to_um [$core xMin]]
 set core_y0 [to_um [$core yMin]]
@@ -149,6 +169,10 @@ set column_height 0.0
 set column_width 0.0
 foreach item $blocks {
   set width [dict get $item width]
+  if {[dict get $item block_height] + 2 * $corridor_min > $core_height} {
+    utl::error FLW 707 [format "a %s block of %s is %.1f um tall, too tall for a core %.1f um high" \
+      [dict get $item group] [dict get $item master] [dict get $item block_height] $core_height]
+  }
   set needed [expr {$column_height + $corridor_min + [dict get $item block_height]}]
   if {[llength $column] > 0 && ($width != $column_width || $needed > $core_height - 2 * $corridor_min)} {
     lappend columns $column
