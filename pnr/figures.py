@@ -6,8 +6,9 @@ import re
 import sys
 from pathlib import Path
 
-REPORTS = Path("flow/reports/asap7/lhj_top/base")
-LOGS = Path("flow/logs/asap7/lhj_top/base")
+REPORTS = Path("flow/reports/asap7")
+LOGS = Path("flow/logs/asap7")
+VARIANT = "base"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 PORT_CHECKS = ("input hold", "output hold")
@@ -22,6 +23,19 @@ ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?\s*$")
 
 class ReportError(Exception):
     pass
+
+
+def find_design(folder, top):
+    """Name the design whose reports the build folder holds"""
+    if top is not None:
+        return top
+    reports = folder / REPORTS
+    designs = sorted(path.parent.name for path in reports.glob(f"*/{VARIANT}") if path.is_dir())
+    if not designs:
+        raise ReportError(f"{reports} holds no design folder")
+    if len(designs) > 1:
+        raise ReportError(f"{reports} holds several design folders ({', '.join(designs)}), so give --top")
+    return designs[0]
 
 
 def read_figures(path):
@@ -100,21 +114,30 @@ def read_times(path):
 def main():
     parser = argparse.ArgumentParser(description="Print the layout figures of each build")
     parser.add_argument("builds", nargs="+", type=Path, help="build folders under build/pnr")
+    parser.add_argument("--top", help="top module of every build given (default: the one design folder of each)")
     options = parser.parse_args()
 
     failures = []
     for folder in options.builds:
         name = folder.name
-        print(f"figures: {name} build, reports in {folder / REPORTS}")
+        try:
+            top = find_design(folder, options.top)
+        except ReportError as error:
+            print(f"figures: {name}: {error}")
+            failures.append(f"{name}: no design found")
+            continue
+        reports = folder / REPORTS / top / VARIANT
+        logs = folder / LOGS / top / VARIANT
+        print(f"figures: {name} build of {top}, reports in {reports}")
         # Read the router's count on its own, so that it is shown for a run that
         # stopped before the final report
         try:
-            drc = read_drc(folder / REPORTS, folder / LOGS)
+            drc = read_drc(reports, logs)
         except ReportError as error:
             print(f"figures: {name}: {error}")
             drc = None
         try:
-            figures = read_figures(folder / REPORTS / "6_figures.rpt")
+            figures = read_figures(reports / "6_figures.rpt")
         except ReportError as error:
             print(f"figures: {name}: {error}")
             if drc is not None:
