@@ -67,7 +67,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # The macro columns and their channels set the core width, and the paged
 # build has 18 more macros than the contiguous one, so each build has its own
-# utilization. The make rule sets PNR_BUILD.
+# utilization. The make rule sets PNR_BUILD. In the engine the core height
+# must hold a node store column of four blocks with the descriptor ring on
+# top. At 40 % the ring needs a column of its own, and the core is then too
+# narrow for the channels.
 PNR_UTILIZATION_contiguous = 34
 PNR_UTILIZATION_paged = 30
 PNR_UTILIZATION_bp = 34
