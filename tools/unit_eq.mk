@@ -191,28 +191,49 @@ PNR_UNIT_EQ_INSTANCE = $(call PNR_UNIT_EQ_FIELD,$(1),$(2),2)
 PNR_UNIT_EQ_MODULE = $(if $(filter top,$(2)),$(PNR_TOP_$(1)),$(call PNR_UNIT_EQ_FIELD,$(1),$(2),3))
 PNR_UNIT_EQ_BOXES = $(foreach entry,$(PNR_UNIT_EQ_TABLE_$(1)),$(word 3,$(subst :, ,$(entry))))
 
-# Parameters of each proof, where lhj_top gives its unit any
+# Parameters of each proof, where the top of the build gives its unit any
 PNR_UNIT_EQ_BUILD_PARAMETERS = BUILD=lhj_pkg::$(BUILD_NAME_$(1)) PARTITION_BITS_MAX=$(PNR_PARTITION_BITS_MAX)
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_top = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_ctrl = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_hist = $$(call PNR_UNIT_EQ_BUILD_PARAMETERS,$(build))))
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_PARAMETERS_$(build)_fill = PARTITION_BITS_MAX=$$(PNR_PARTITION_BITS_MAX)))
+PNR_UNIT_EQ_PARAMETERS_bp_ctrl = TABLE_NUMBERS=2**lhj_bp_pkg::TABLE_NUMBER_W-1
+PNR_UNIT_EQ_PARAMETERS_bp_hash = BITS_W=lhj_bp_pkg::BUCKET_W out_t=lhj_bp_pkg::bucket_beat_t
 
 # Wall budget of each proof
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_BUDGET_S_$(build)_fill = $$(UNIT_EQ_LONG_BUDGET_S)))
 $(foreach build,$(BUILDS),$(eval PNR_UNIT_EQ_BUDGET_S_$(build)_hist = $$(UNIT_EQ_LONG_BUDGET_S)))
+# The engine's probe unit, four times the size of any other, gets the longer
+# budget.
 PNR_UNIT_EQ_BUDGET_S_bp_probe = $(UNIT_EQ_LONG_BUDGET_S)
-PNR_UNIT_EQ_BUDGET_S_bp_table = $(UNIT_EQ_LONG_BUDGET_S)
-PNR_UNIT_EQ_BUDGET_S_bp_build = $(UNIT_EQ_LONG_BUDGET_S)
 PNR_UNIT_EQ_BUDGET = $(or $(PNR_UNIT_EQ_BUDGET_S_$(1)_$(2)),$(UNIT_EQ_BUDGET_S))
 
 # Reference of one proof, from the RTL of the checkout
 # Build, proof and folder are the three arguments. The units are black boxes
-# of the top's reference, and the macros of every reference.
+# of the top's reference, and the macros of every reference. A top that is
+# elaborated first has its reference written from the elaborated text.
 PNR_UNIT_EQ_REF_CMD = gatesyn --no-guess ref --top $(call PNR_UNIT_EQ_MODULE,$(1),$(2)) \
   $(addprefix --blackbox ,$(PNR_MACROS_$(1)) $(if $(filter top,$(2)),$(call PNR_UNIT_EQ_BOXES,$(1)))) \
-  --findings $(3)/eq/in/findings.txt -o $(3)/eq/in/ref.v $(addprefix -D ,$(SYNTH_DEFINES)) \
-  $(addprefix -G ,$(PNR_UNIT_EQ_PARAMETERS_$(1)_$(2))) -f $(PNR_FILELIST_$(1)) $(SYNTH_MODELS)
+  --findings $(3)/eq/in/findings.txt -o $(3)/eq/in/ref.v \
+  $(if $(call PNR_UNIT_EQ_ELABORATED,$(1),$(2)),$(3)/elab.sv,$(addprefix -D ,$(SYNTH_DEFINES)) \
+    $(foreach parameter,$(PNR_UNIT_EQ_PARAMETERS_$(1)_$(2)),-G '$(parameter)') -f $(PNR_FILELIST_$(1))) \
+  $(SYNTH_MODELS)
+
+# Elaborated top
+# The reference writer refuses a black box that takes a type parameter
+# (SV-037), and the engine's top gives one to lhj_hash. The engine is
+# therefore elaborated first with its hierarchy kept, which writes each unit
+# at the parameters of the top as a module without parameters, and the top's
+# reference is written from that text with the units as boxes. Note that the
+# reference writer gives a choice between the branches of an if chain an
+# unknown value for the case that no branch is taken, which the elaborated
+# text does not hold. The engine's top level has no such chain, so its proof
+# loses nothing by this.
+PNR_UNIT_EQ_ELABORATE_bp = yes
+PNR_UNIT_EQ_ELABORATED = $(and $(filter top,$(2)),$(PNR_UNIT_EQ_ELABORATE_$(1)))
+PNR_UNIT_EQ_ELAB_CMD = gatesyn --no-guess elab --top $(PNR_TOP_$(1)) --keep-hier \
+  $(addprefix --blackbox ,$(PNR_MACROS_$(1))) -o $(2)/elab.sv $(addprefix -D ,$(SYNTH_DEFINES)) \
+  $(foreach parameter,$(PNR_UNIT_EQ_PARAMETERS_$(1)_top),-G '$(parameter)') -f $(PNR_FILELIST_$(1)) $(SYNTH_MODELS)
 
 # Netlist of one proof, cut out of the build's netlist
 # The layout gives the loads of a constant their own tie cells, and leaves a
@@ -276,6 +297,8 @@ PNR_UNIT_EQ_PROOF = \
 	echo "pnr: $(1) build, $(2) proof, writing the reference of $(call PNR_UNIT_EQ_MODULE,$(1),$(2))"; \
 	$(call PNR_UNIT_EQ_CUT_CMD,$(1),$(2),$(3)) > $(3)/cut.log 2>&1 || { cat $(3)/cut.log >&2; exit 1; }; \
 	cat $(3)/cut.log; \
+	$(if $(call PNR_UNIT_EQ_ELABORATED,$(1),$(2)),$(call PNR_UNIT_EQ_ELAB_CMD,$(1),$(3)) > $(3)/elab.log 2>&1 \
+	  || { tail -20 $(3)/elab.log >&2; exit 1; };) \
 	$(call PNR_UNIT_EQ_REF_CMD,$(1),$(2),$(3)) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log >&2; exit 1; }; \
 	$(if $(filter top,$(2)),$(PNR_UNIT_EQ_CUT) --top $(PNR_TOP_$(1)) --dropped $(3)/dropped.txt --reference $(3)/eq/in/ref.v \
 	  | tee -a $(3)/cut.log;) \
