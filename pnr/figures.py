@@ -8,6 +8,7 @@ from pathlib import Path
 
 REPORTS = Path("flow/reports/asap7")
 LOGS = Path("flow/logs/asap7")
+RESULTS = Path("flow/results/asap7")
 VARIANT = "base"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -19,6 +20,10 @@ CORNER_LINE = re.compile(r"^corner (\S+) (setup|hold|input hold|output hold)$")
 SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
 DRC_LINE = re.compile(r"^\s*violation type:", re.IGNORECASE)
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?\s*$")
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;\s*$")
+CLOCK_LINE = re.compile(r"^create_clock -name (\S+) -period (\d+(?:\.\d+)?) \[get_ports \{(\w+)\}\]$")
+DELAY_LINE = re.compile(
+    r"^set_(input|output)_delay (-?\d+(?:\.\d+)?) -clock \[get_clocks \{\w+\}\] -(min|max) .*\[get_ports \{([^}]+)\}\]$")
 
 
 class ReportError(Exception):
@@ -104,6 +109,66 @@ def read_drc(reports, logs):
     return count
 
 
+def read_ports(netlist, top):
+    """List the bits of every port of the top module of a netlist, by direction"""
+    if not netlist.is_file():
+        raise ReportError(f"{netlist} is missing")
+    ports = {"input": set(), "output": set(), "inout": set()}
+    inside = False
+    for line in netlist.read_text().splitlines():
+        if not inside:
+            inside = re.match(rf"^\s*module\s+{re.escape(top)}\b", line) is not None
+            continue
+        if re.match(r"^\s*endmodule\b", line):
+            break
+        match = PORT_LINE.match(line)
+        if not match:
+            continue
+        direction, high, low, port = match.groups()
+        if high is None:
+            ports[direction].add(port)
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            ports[direction].update(f"{port}[{bit}]" for bit in range(int(low), int(high) + step, step))
+    if not ports["input"] or not ports["output"]:
+        raise ReportError(f"{netlist}: no ports of {top} found")
+    if ports["inout"]:
+        raise ReportError(f"{netlist}: {top} has inout ports, which the check does not cover")
+    return ports
+
+
+def read_port_delays(sdc, ports):
+    """Check that every port but the clock has a minimum and a maximum delay"""
+    if not sdc.is_file():
+        raise ReportError(f"{sdc} is missing")
+    clocks = {}
+    given = set()
+    for number, line in enumerate(sdc.read_text().splitlines(), 1):
+        if line.startswith("create_clock"):
+            match = CLOCK_LINE.match(line)
+            if not match:
+                raise ReportError(f"{sdc}:{number}: unparsed clock line '{line}'")
+            clocks[match.group(3)] = float(match.group(2))
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            match = DELAY_LINE.match(line)
+            if not match:
+                raise ReportError(f"{sdc}:{number}: unparsed port delay line '{line}'")
+            direction, _, kind, names = match.groups()
+            for port in names.split():
+                given.add((direction, kind, port))
+    if len(clocks) != 1:
+        raise ReportError(f"{sdc}: {len(clocks)} clocks on ports, one expected")
+    clock_port, period = next(iter(clocks.items()))
+    missing = []
+    for direction in ("input", "output"):
+        for port in sorted(ports[direction] - {clock_port}):
+            for kind in ("min", "max"):
+                if (direction, kind, port) not in given:
+                    missing.append((port, f"{kind} {direction} delay"))
+    checked = len(ports["input"] - {clock_port}) + len(ports["output"])
+    return period, checked, missing
+
+
 def read_times(path):
     """Read the step times written by the make rule, where there are any"""
     if not path.is_file():
@@ -148,12 +213,22 @@ def main():
             failures.append(f"{name}: router violations unreadable")
             continue
         figures["drc"] = drc
+        results = folder / RESULTS / top / VARIANT
+        try:
+            ports = read_ports(results / "6_final.v", top)
+            period, checked, missing = read_port_delays(results / "6_final.sdc", ports)
+        except ReportError as error:
+            print(f"figures: {name}: {error}")
+            failures.append(f"{name}: port constraints unreadable")
+            continue
 
         print(f"  cells                 {figures['cells']}")
         print(f"  macros                {figures['macros']}")
         print(f"  cell area             {figures['cell area']:.1f} um2")
         print(f"  macro area            {figures['macro area']:.1f} um2")
         print(f"  die area              {figures['die area']:.1f} um2")
+        print(f"  clock period          {period:.1f} ps")
+        print(f"  ports with a minimum and a maximum delay  {checked - len({port for port, _ in missing})} of {checked}")
         for corner in CORNERS:
             for check in CHECKS:
                 print(f"  worst {check:5s} slack {corner}  {figures[f'{check} {corner}']:.2f} ps")
@@ -175,6 +250,8 @@ def main():
             failures.append(f"{name}: {figures['drc']} router violations")
         if figures["unrouted nets"]:
             failures.append(f"{name}: {figures['unrouted nets']} unrouted nets")
+        for port, delay in missing:
+            failures.append(f"{name}: no {delay} of {port}")
 
     for failure in failures:
         print(f"figures: FAIL {failure}")
