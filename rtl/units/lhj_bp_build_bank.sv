@@ -80,8 +80,10 @@ module lhj_bp_build_bank
 
   // Issue a read unless the port is due for a write in the next cycle
   // A write falls two cycles after its read, so the port is busy next cycle
-  // exactly when a read is in flight now.
-  assign pop = queue_valid && !flight_valid_q && !clear_i;
+  // exactly when a read is in flight now. The clear is left out of the pop,
+  // because the queue and the read stages clear anyway, and it keeps the
+  // phase start and abort off the queue's count and ready.
+  assign pop = queue_valid && !flight_valid_q;
 
   // Pipeline the accesses
   always_ff @(posedge clk_i or negedge rst_ni) begin
