@@ -879,6 +879,8 @@ a cycle.
      - the row compare is made at the pop and carried as a flag, so the write cycle only selects between the registered entry and the RAM output
    * - link window check
      - registered a beat late, with three rows of margin
+   * - phase start and abort into the head queues
+     - a head bank leaves its clear out of the pop, because the queue and the read stages clear anyway, so the write manager's idle, which the sequencer's phase start and abort wait on, reaches the queues only at their clear and not through their count
    * - context search
      - ``pick_context`` searches 64 contexts in two levels of eight, runs the search above the last pick and the full search side by side, and each bank keeps a registered candidate
    * - key compare
