@@ -91,7 +91,7 @@ offsets return zero, and writes to read-only or unassigned offsets are ignored.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x01000004, [31:24] major, [23:16] minor, [15:0] patch (release 1.0.4)
+     - 0x01000005, [31:24] major, [23:16] minor, [15:0] patch (release 1.0.5)
    * - 0x008
      - ``BUILD_INFO``
      - RO

@@ -30,7 +30,7 @@
 
 /* Identification */
 #define LHJ_ID_VALUE      0x4C484A50u
-#define LHJ_VERSION_VALUE 0x01000004u
+#define LHJ_VERSION_VALUE 0x01000005u
 
 /* VERSION fields */
 #define LHJ_VERSION_MAJOR(v) (((v) >> 24) & 0xFFu)

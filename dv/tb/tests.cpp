@@ -58,8 +58,8 @@ void test_smoke(Harness& h) {
   expect_reg(h, LHJ_REG_ID, ~0u, LHJ_ID_VALUE, "ID");
   expect_reg(h, LHJ_REG_VERSION, ~0u, LHJ_VERSION_VALUE, "VERSION");
   const uint32_t version = h.read_reg(LHJ_REG_VERSION);
-  if (LHJ_VERSION_MAJOR(version) != 1 || LHJ_VERSION_MINOR(version) != 0 || LHJ_VERSION_PATCH(version) != 4)
-    h.fail(format("VERSION reads %s, not release 1.0.4", hex(version).c_str()));
+  if (LHJ_VERSION_MAJOR(version) != 1 || LHJ_VERSION_MINOR(version) != 0 || LHJ_VERSION_PATCH(version) != 5)
+    h.fail(format("VERSION reads %s, not release 1.0.5", hex(version).c_str()));
   const uint32_t info = h.read_reg(LHJ_REG_BUILD_INFO);
   if ((info & LHJ_BUILD_INFO_PAGED) || LHJ_BUILD_INFO_BITS_MAX(info) != kPartitionBitsMax ||
       LHJ_BUILD_INFO_RING_DEPTH(info) != kRingDepth || LHJ_BUILD_INFO_CPL_DEPTH(info) != kCompletionDepth)

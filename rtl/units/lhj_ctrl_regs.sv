@@ -100,7 +100,7 @@ module lhj_ctrl_regs
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4C48_4A50;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
   localparam logic [7:0] VERSION_MINOR = 8'd0;
-  localparam logic [15:0] VERSION_PATCH = 16'd4;
+  localparam logic [15:0] VERSION_PATCH = 16'd5;
   localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [AXIL_DATA_W-1:0] BUILD_INFO_VALUE = {
     1'b0, 7'(CPL_DEPTH), 1'b0, 7'(RING_DEPTH), 4'b0, 4'(PARTITION_BITS_MAX), 7'b0, BUILD
