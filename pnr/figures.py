@@ -169,6 +169,33 @@ def read_port_delays(sdc, ports):
     return period, checked, missing
 
 
+def read_latency(path):
+    """Read the earliest and latest clock pin latency of the rising edge at each corner"""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    latency = {}
+    corner = None
+    rising = False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.match(r"^corner (\S+)$", line)
+        if match:
+            corner = match.group(1)
+            latency[corner] = {}
+            continue
+        if re.match(r"^\S+ -> \S+$", line):
+            rising = line == "rise -> rise"
+            continue
+        match = re.match(r"^\s+(-?\d+\.\d+)\s+network latency (\S+)$", line)
+        if match and rising and corner is not None:
+            # The min column ends at the eighth character and the max column after it
+            kind = "min" if match.end(1) <= 8 else "max"
+            latency[corner][kind] = (float(match.group(1)), match.group(2))
+    for corner in CORNERS:
+        if set(latency.get(corner, {})) != {"min", "max"}:
+            raise ReportError(f"{path}: no rising network latency at corner {corner}")
+    return latency
+
+
 def read_times(path):
     """Read the step times written by the make rule, where there are any"""
     if not path.is_file():
@@ -221,6 +248,12 @@ def main():
             print(f"figures: {name}: {error}")
             failures.append(f"{name}: port constraints unreadable")
             continue
+        try:
+            latency = read_latency(reports / "6_clock_latency.rpt")
+        except ReportError as error:
+            print(f"figures: {name}: {error}")
+            failures.append(f"{name}: clock latency unreadable")
+            continue
 
         print(f"  cells                 {figures['cells']}")
         print(f"  macros                {figures['macros']}")
@@ -236,6 +269,9 @@ def main():
             for check in PORT_CHECKS:
                 port = check.split()[0]
                 print(f"  worst hold slack of an {port} port {corner}  {figures[f'{check} {corner}']:.2f} ps")
+        for corner in CORNERS:
+            (early, early_pin), (late, late_pin) = latency[corner]["min"], latency[corner]["max"]
+            print(f"  clock tree latency {corner}  {early:.1f} to {late:.1f} ps ({early_pin} to {late_pin})")
         print(f"  router violations     {figures['drc']}")
         print(f"  unrouted nets         {figures['unrouted nets']} of {figures['unrouted nets'] + figures['routed nets']}")
         for line in read_times(folder / "times.txt"):

@@ -76,3 +76,15 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay min -corner $corner {*}$selection -group_path_count 1 -digits 2 >> $figures_file
   }
 }
+
+# Write the latency of the clock tree at each corner
+# The report gives the earliest and the latest clock pin of a register or
+# macro, with the extracted wires of the final database.
+set latency_file $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency_file w]
+foreach corner $::env(CORNERS) {
+  set handle [open $latency_file a]
+  puts $handle "corner $corner"
+  close $handle
+  report_clock_latency -corner $corner -digits 1 >> $latency_file
+}
