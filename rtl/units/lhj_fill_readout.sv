@@ -46,6 +46,7 @@ module lhj_fill_readout
   logic credit;
   logic pick_found;
   logic [BANK_W-1:0] pick_bank;
+  line_event_t pick_event;
   logic take_bank;
   logic take_drain;
   logic [BANK_W-1:0] round_robin_q;
@@ -75,6 +76,16 @@ module lhj_fill_readout
     end
   end
 
+  // Select the picked event with a one-hot decode of its bank
+  // A binary select of the wide event would load each bit of the pick with
+  // hundreds of multiplexers behind the round-robin search.
+  always_comb begin
+    pick_event = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (pick_bank == BANK_W'(bank)) pick_event = pick_event | event_i[bank];
+    end
+  end
+
   // Serve partial lines only when no full line waits
   // Every partial line then follows the full lines of its partition.
   assign take_bank  = credit && pick_found;
@@ -101,7 +112,7 @@ module lhj_fill_readout
   end
 
   always_ff @(posedge clk_i) begin
-    stage_event_q[0] <= take_bank ? event_i[pick_bank] : drain_i;
+    stage_event_q[0] <= take_bank ? pick_event : drain_i;
     stage_bank_q[0]  <= take_bank ? pick_bank : part_bank(drain_i.part);
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       stage_event_q[stage] <= stage_event_q[stage-1];
