@@ -6,3 +6,10 @@
 # units and give them new ports.
 set_opt_config -keep_module_ports 1
 puts "keep modules: the ports of every module stay as synthesized"
+
+# Keep the logic of every module as synthesized
+# A rebuilt cone may read a unit input that carries the same signal as the
+# one that the RTL reads, which holds in the block but not in the unit alone,
+# so the routed unit could no longer be proved equal to its RTL.
+set_opt_config -keep_logic 1
+puts "keep modules: no step swaps pins or rebuilds logic"
