@@ -89,6 +89,9 @@ export POST_PDN_TCL = $(PNR_SOURCE_DIR)/pnr/pdn_check.tcl
 # Floorplan timing and the logic behind unit outputs
 export PRE_FLOORPLAN_TCL = $(PNR_SOURCE_DIR)/pnr/floorplan_pre.tcl
 
+# Reset pin timing from the clock tree on
+export PRE_CTS_TCL = $(PNR_SOURCE_DIR)/pnr/cts_pre.tcl
+
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0

@@ -14,6 +14,9 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 PORT_CHECKS = ("input hold", "output hold")
 
+# The block's clock
+CLOCK_PERIOD_PS = 2500.0
+
 COUNT_LINE = re.compile(r"^(cells|macros|routed nets|unrouted nets) (\d+)$")
 AREA_LINE = re.compile(r"^(cell area|macro area|die area) um2 (\d+\.\d+)$")
 CORNER_LINE = re.compile(r"^corner (\S+) (setup|hold|input hold|output hold)$")
@@ -123,6 +126,8 @@ def read_ports(netlist, top):
             break
         match = PORT_LINE.match(line)
         if not match:
+            if re.match(r"^\s*(input|output|inout)\b", line):
+                raise ReportError(f"{netlist}: unparsed port line '{line.strip()}'")
             continue
         direction, high, low, port = match.groups()
         if high is None:
@@ -288,6 +293,8 @@ def main():
             failures.append(f"{name}: {figures['unrouted nets']} unrouted nets")
         for port, delay in missing:
             failures.append(f"{name}: no {delay} of {port}")
+        if period != CLOCK_PERIOD_PS:
+            failures.append(f"{name}: clock period {period:.1f} ps, not {CLOCK_PERIOD_PS:.1f} ps")
 
     for failure in failures:
         print(f"figures: FAIL {failure}")

@@ -1,6 +1,13 @@
 # Layout figures for the report reader
 
 set figures_file $::env(REPORTS_DIR)/6_figures.rpt
+
+# Stop unless the reset pins are timed
+# The worst setup and hold paths below then include the recovery and removal
+# checks of every register and macro reset pin.
+if {![info exists ::sta_recovery_removal_checks_enabled] || !$::sta_recovery_removal_checks_enabled} {
+  utl::error FLW 731 "final report: recovery and removal checks are off"
+}
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set physical_only [find_physical_only_masters]

@@ -1,11 +1,12 @@
 # Lomma-HJP floorplan hook
 
-# Time data pins only until placement. The reset net is one unbuffered net to
-# every register until the placement repair buffers it, so its recovery and
-# removal checks would send the floorplan repair after paths that do not exist
-# in the layout.
+# Time data pins only until the clock tree. The reset net is one unbuffered
+# net to every register until the placement repair buffers it, so its recovery
+# and removal checks would send the floorplan repair after paths that do not
+# exist in the layout. The setting is written into the constraints of every
+# later step, and pnr/cts_pre.tcl turns the checks on again.
 set ::sta_recovery_removal_checks_enabled 0
-puts "floorplan: recovery and removal checks off until placement"
+puts "floorplan: recovery and removal checks off until the clock tree"
 
 # Keep the logic behind unit outputs
 # The flow removes logic whose outputs are not used before it builds the
@@ -117,7 +118,7 @@ proc floorplan_keep_port_drivers {} {
   set kept_ties 0
   set repaired_ties 0
   set kept_buffers 0
-  set widest_tie 0
+  set widest_tie -1
   set widest_tie_net ""
   foreach inst [$block getInsts] {
     set master [[$inst getMaster] getName]
@@ -171,7 +172,7 @@ proc floorplan_keep_port_drivers {} {
   }
   set top [$block getTopModule]
   set loads 0
-  set widest_net 0
+  set widest_net -1
   set widest_net_name ""
   foreach modinst [$block getModInsts] {
     foreach moditerm [$modinst getModITerms] {

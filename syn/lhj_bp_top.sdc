@@ -18,7 +18,7 @@ create_clock -name clk -period 2500 [get_ports clk_i]
 # Synthesis times one corner with ideal clocks and reads no reference pin.
 # Where the timing engine has no scenes, the ports are therefore timed against
 # a virtual clock with the same latency as the registers, the partitioner's
-# slow-corner tree, within 50 ps of the tree in the engine's layout.
+# slow-corner tree, which lies inside the engine's own (about 690 to 820 ps).
 if {[llength [info commands get_scenes]] > 0} {
   set port_clock_pin [get_pins -quiet {u_rst_sync.sync_q[1]*/CLK}]
   if {[llength $port_clock_pin] != 1} {
