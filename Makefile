@@ -273,13 +273,20 @@ $(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
 
 # Place and route
 # PNR_LAYOUT_STEP stops the flow after an earlier step of its own, such as cts.
+# Once the flow has finished, the databases of its earlier stages are removed,
+# because they take about 20 GB a build and no later step reads them.
+# PNR_KEEP_STAGES=1 keeps them.
 PNR_LAYOUT_STEP ?= finish
+PNR_KEEP_STAGES ?= 0
 
 $(addprefix pnr-layout-,$(PNR_BUILDS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
 	$(PNR_FLOW) $(PNR_LAYOUT_STEP) > $(PNR_DIR)/$*/flow/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/$*/flow/flow.log >&2; exit 1; }
+	@if [ "$(PNR_KEEP_STAGES)" != 1 ] && [ -f $(PNR_RESULTS)/6_final.odb ]; then \
+	  find $(PNR_RESULTS) -name '*.odb' ! -name 6_final.odb -delete; \
+	  echo "pnr: databases of the earlier stages removed from $(PNR_RESULTS)"; fi
 
 # Read the layout reports
 $(addprefix pnr-figures-,$(PNR_BUILDS)): pnr-figures-%:
