@@ -47,6 +47,25 @@ proc floorplan_fanout {net} {
   return [expr {[llength [$net getITerms]] - 1 + [llength [$net getBTerms]]}]
 }
 
+# List the module nets beyond the ports of a module net, each with the port
+# that leads there, leaving out the given port
+proc floorplan_beyond {modnet skip} {
+  set found {}
+  foreach moditerm [$modnet getModITerms] {
+    set port [$moditerm getChildModBTerm]
+    if {$moditerm ne $skip && $port ne "NULL" && [$port getModNet] ne "NULL"} {
+      lappend found [list [$port getModNet] $port]
+    }
+  }
+  foreach modbterm [$modnet getModBTerms] {
+    set pin [$modbterm getParentModITerm]
+    if {$modbterm ne $skip && $pin ne "NULL" && [$pin getModNet] ne "NULL"} {
+      lappend found [list [$pin getModNet] $pin]
+    }
+  }
+  return $found
+}
+
 # Tell whether a module net reaches a cell input or an output of the block,
 # without going back through the given port
 proc floorplan_branch_read {modnet skip} {
@@ -60,17 +79,8 @@ proc floorplan_branch_read {modnet skip} {
       return 1
     }
   }
-  foreach moditerm [$modnet getModITerms] {
-    set port [$moditerm getChildModBTerm]
-    if {$moditerm ne $skip && $port ne "NULL" && [$port getModNet] ne "NULL"
-        && [floorplan_branch_read [$port getModNet] $port]} {
-      return 1
-    }
-  }
-  foreach modbterm [$modnet getModBTerms] {
-    set pin [$modbterm getParentModITerm]
-    if {$modbterm ne $skip && $pin ne "NULL" && [$pin getModNet] ne "NULL"
-        && [floorplan_branch_read [$pin getModNet] $pin]} {
+  foreach next [floorplan_beyond $modnet $skip] {
+    if {[floorplan_branch_read {*}$next]} {
       return 1
     }
   }
@@ -82,22 +92,10 @@ proc floorplan_flat_net {modnet skip} {
   foreach term [concat [$modnet getITerms] [$modnet getBTerms]] {
     return [$term getNet]
   }
-  foreach moditerm [$modnet getModITerms] {
-    set port [$moditerm getChildModBTerm]
-    if {$moditerm ne $skip && $port ne "NULL" && [$port getModNet] ne "NULL"} {
-      set net [floorplan_flat_net [$port getModNet] $port]
-      if {$net ne "NULL"} {
-        return $net
-      }
-    }
-  }
-  foreach modbterm [$modnet getModBTerms] {
-    set pin [$modbterm getParentModITerm]
-    if {$modbterm ne $skip && $pin ne "NULL" && [$pin getModNet] ne "NULL"} {
-      set net [floorplan_flat_net [$pin getModNet] $pin]
-      if {$net ne "NULL"} {
-        return $net
-      }
+  foreach next [floorplan_beyond $modnet $skip] {
+    set net [floorplan_flat_net {*}$next]
+    if {$net ne "NULL"} {
+      return $net
     }
   }
   return "NULL"
